@@ -1,0 +1,447 @@
+// Moosehead-D2D adapter top
+
+module mh_d2d
+  import mh_pkg::*;
+(
+    // Clocks and resets
+    input logic i_lnk_clk,
+    input logic i_lnk_rst_n,
+    input logic i_fab_clk,
+    input logic i_fab_rst_n,
+    input logic i_apb_clk,
+    input logic i_apb_rst_n,
+
+    // PLL sync and clock generator
+    input  logic                  i_lnk_sync,
+    output logic [RATIO_BITS-1:0] o_ratio_p,
+    output logic [RATIO_BITS-1:0] o_ratio_q,
+    output logic                  o_ratio_load,
+    input  logic [RATIO_BITS-1:0] i_ratio_p,
+    input  logic [RATIO_BITS-1:0] i_ratio_q,
+
+    // Message port, transmit
+    input  logic                 i_msg_tx_valid,
+    output logic                 o_msg_tx_ready,
+    input  logic [PORT_BITS-1:0] i_msg_tx_data,
+    input  logic [ LEN_BITS-1:0] i_msg_tx_len,
+
+    // Message port, receive
+    output logic                 o_msg_rx_valid,
+    input  logic                 i_msg_rx_ready,
+    output logic [PORT_BITS-1:0] o_msg_rx_data,
+    output logic [ LEN_BITS-1:0] o_msg_rx_len,
+
+    // AXI4-Stream, transmit
+    input  logic                 i_axis_tx_tvalid,
+    output logic                 o_axis_tx_tready,
+    input  logic [PORT_BITS-1:0] i_axis_tx_tdata,
+    input  logic [KEEP_BITS-1:0] i_axis_tx_tkeep,
+    input  logic                 i_axis_tx_tlast,
+
+    // AXI4-Stream, receive
+    output logic                 o_axis_rx_tvalid,
+    input  logic                 i_axis_rx_tready,
+    output logic [PORT_BITS-1:0] o_axis_rx_tdata,
+    output logic [KEEP_BITS-1:0] o_axis_rx_tkeep,
+    output logic                 o_axis_rx_tlast,
+
+    // PHY
+    output logic [FLIT_BITS-1:0] o_phy_tx_data,
+    output logic                 o_phy_tx_valid,
+    input  logic [FLIT_BITS-1:0] i_phy_rx_data,
+    input  logic                 i_phy_rx_valid,
+    output logic                 o_phy_link_en,
+    input  logic                 i_phy_link_up,
+
+    // APB4
+    input  logic                     i_apb_psel,
+    input  logic                     i_apb_penable,
+    input  logic                     i_apb_pwrite,
+    input  logic [APB_ADDR_BITS-1:0] i_apb_paddr,
+    input  logic [APB_DATA_BITS-1:0] i_apb_pwdata,
+    input  logic [              3:0] i_apb_pstrb,
+    input  logic [              2:0] i_apb_pprot,
+    output logic [APB_DATA_BITS-1:0] o_apb_prdata,
+    output logic                     o_apb_pready,
+    output logic                     o_apb_pslverr,
+
+    // Interrupt
+    output logic o_irq
+);
+
+  // Sequencer outputs
+  logic xing_lnk_start;
+  logic tx_rd_en;
+  logic [XING_IDX_BITS-1:0] tx_rd_idx;
+  logic rx_wr_en;
+  logic [XING_IDX_BITS-1:0] rx_wr_idx;
+  logic fab_run;
+  logic fab_start;
+  logic [XING_IDX_BITS-1:0] fab_idx;
+  logic seq_locked;
+  logic xing_run;
+  logic sync_err;
+  logic drained;
+  logic switch_done;
+  logic [RATIO_BITS-1:0] act_p;
+  logic [RATIO_BITS-1:0] act_q;
+  logic [1:0] tx_lat;
+  logic [1:0] rx_lat;
+
+  // Crossing slots
+  mh_tx_slot_t [CHANNELS-1:0] tx_slot_wr;
+  mh_tx_slot_t [CHANNELS-1:0] tx_slot_rd;
+  logic [CHANNELS-1:0] tx_slot_ok;
+  mh_rx_slot_t [CHANNELS-1:0] rx_slot_wr;
+  mh_rx_slot_t [CHANNELS-1:0] rx_slot_rd;
+  logic [CHANNELS-1:0] rx_slot_ok;
+  logic [CHANNELS-1:0][LCRED_BITS-1:0] rxo_cred_total;
+
+  // Packer and unpacker
+  logic body_valid;
+  mh_body_t body;
+  logic body_ready;
+  logic [CHANNELS-1:0][LCRED_BITS-1:0] txq_cred_total;
+  logic [CHANNELS-1:0] rxs_valid;
+  mh_msg_t [CHANNELS-1:0] rxs_msg;
+  logic [CHANNELS-1:0] cred_free;
+  logic [CHANNELS-1:0][RCRED_BITS-1:0] clean_free;
+  logic [CHANNELS-1:0][RCRED_BITS-1:0] rem_cred;
+  logic pack_proto_err;
+  logic [CHANNELS-1:0] pack_lost_msg;
+  logic [CHANNELS-1:0] unpack_lost_msg;
+  logic pack_null_drop;
+
+  // Retry and link control
+  logic [FLIT_BITS-1:0] rx_word;
+  logic rx_valid;
+  logic rx_accept;
+  logic rx_good;
+  logic rx_init;
+  mh_init_t rx_init_info;
+  logic link_active;
+  logic send_init;
+  logic init_fresh;
+  logic init_cleaned;
+  logic link_clean;
+  logic replay_req;
+  logic [SEQ_BITS-1:0] replay_seq;
+  logic retry_retrain_req;
+  logic retry_proto_err;
+  logic evt_crc_err;
+  logic evt_nak_sent;
+  logic evt_nak_rcvd;
+  logic evt_replay;
+  logic evt_replayed_flit;
+  logic evt_timeout;
+  logic [SEQ_BITS:0] evt_lost_flits;
+  mh_link_state_e link_state;
+  logic evt_retrain;
+  logic drain_hold;
+  logic ratio_switch;
+
+  // Register outputs
+  logic link_en;
+  logic sw_retrain;
+  logic [CHANNELS-1:0] ch_en;
+  logic [CHANNELS-1:0][WEIGHT_BITS-1:0] weight;
+  logic ll_en;
+  logic [CLASS_BITS-1:0] ll_class;
+  logic [15:0] replay_timeout;
+  logic [7:0] replay_limit;
+  logic pend_valid;
+  logic [RATIO_BITS-1:0] pend_p;
+  logic [RATIO_BITS-1:0] pend_q;
+
+  // Sequencer
+  mh_rseq u_rseq (
+      .i_lnk_clk    (i_lnk_clk),
+      .i_lnk_rst_n  (i_lnk_rst_n),
+      .i_fab_clk    (i_fab_clk),
+      .i_fab_rst_n  (i_fab_rst_n),
+      .i_sync       (i_lnk_sync),
+      .i_run_p      (i_ratio_p),
+      .i_run_q      (i_ratio_q),
+      .i_pend_valid (pend_valid),
+      .i_pend_p     (pend_p),
+      .i_pend_q     (pend_q),
+      .i_hold       (drain_hold),
+      .o_drained    (drained),
+      .i_switch     (ratio_switch),
+      .o_ratio_load (o_ratio_load),
+      .o_ratio_p    (o_ratio_p),
+      .o_ratio_q    (o_ratio_q),
+      .o_switch_done(switch_done),
+      .o_locked     (seq_locked),
+      .o_xing_run   (xing_run),
+      .o_sync_err   (sync_err),
+      .o_act_p      (act_p),
+      .o_act_q      (act_q),
+      .o_tx_lat     (tx_lat),
+      .o_rx_lat     (rx_lat),
+      .o_lnk_start  (xing_lnk_start),
+      .o_tx_rd_en   (tx_rd_en),
+      .o_tx_rd_idx  (tx_rd_idx),
+      .o_rx_wr_en   (rx_wr_en),
+      .o_rx_wr_idx  (rx_wr_idx),
+      .o_fab_run    (fab_run),
+      .o_fab_start  (fab_start),
+      .o_fab_idx    (fab_idx)
+  );
+
+  // Channels and their crossings
+  for (genvar ch = 0; ch < CHANNELS; ch++) begin : g_ch
+    mh_xing #(
+        .WIDTH($bits(mh_tx_slot_t))
+    ) u_tx_xing (
+        .i_wr_clk  (i_fab_clk),
+        .i_wr_rst_n(i_fab_rst_n),
+        .i_wr_en   (fab_run),
+        .i_wr_idx  (fab_idx),
+        .i_wr_data (tx_slot_wr[ch]),
+        .i_rd_clk  (i_lnk_clk),
+        .i_rd_rst_n(i_lnk_rst_n),
+        .i_rd_en   (tx_rd_en),
+        .i_rd_idx  (tx_rd_idx),
+        .o_rd_ok   (tx_slot_ok[ch]),
+        .o_rd_data (tx_slot_rd[ch])
+    );
+
+    mh_xing #(
+        .WIDTH($bits(mh_rx_slot_t))
+    ) u_rx_xing (
+        .i_wr_clk  (i_lnk_clk),
+        .i_wr_rst_n(i_lnk_rst_n),
+        .i_wr_en   (rx_wr_en),
+        .i_wr_idx  (rx_wr_idx),
+        .i_wr_data (rx_slot_wr[ch]),
+        .i_rd_clk  (i_fab_clk),
+        .i_rd_rst_n(i_fab_rst_n),
+        .i_rd_en   (fab_run),
+        .i_rd_idx  (fab_idx),
+        .o_rd_ok   (rx_slot_ok[ch]),
+        .o_rd_data (rx_slot_rd[ch])
+    );
+
+    assign rx_slot_wr[ch].txq_cred_total = txq_cred_total[ch];
+    assign rx_slot_wr[ch].ch_en          = ch_en[ch];
+    assign rx_slot_wr[ch].hold           = drain_hold;
+    assign rx_slot_wr[ch].valid          = rxs_valid[ch];
+    assign rx_slot_wr[ch].msg            = rxs_msg[ch];
+    assign rxo_cred_total[ch]            = tx_slot_rd[ch].rxo_cred_total;
+  end
+
+  mh_chan #(
+      .KIND(CH_MSG)
+  ) u_chan_msg (
+      .i_fab_clk   (i_fab_clk),
+      .i_fab_rst_n (i_fab_rst_n),
+      .i_tx_valid  (i_msg_tx_valid),
+      .o_tx_ready  (o_msg_tx_ready),
+      .i_tx_data   (i_msg_tx_data),
+      .i_tx_len    (i_msg_tx_len),
+      .i_tx_keep   ('1),
+      .i_tx_last   (1'b0),
+      .o_rx_valid  (o_msg_rx_valid),
+      .i_rx_ready  (i_msg_rx_ready),
+      .o_rx_data   (o_msg_rx_data),
+      .o_rx_len    (o_msg_rx_len),
+      .o_rx_keep   (),
+      .o_rx_last   (),
+      .i_run       (fab_run),
+      .i_start     (fab_start),
+      .o_tx_slot   (tx_slot_wr[CH_MSG]),
+      .i_rx_slot_ok(rx_slot_ok[CH_MSG]),
+      .i_rx_slot   (rx_slot_rd[CH_MSG])
+  );
+
+  mh_chan #(
+      .KIND(CH_STR)
+  ) u_chan_str (
+      .i_fab_clk   (i_fab_clk),
+      .i_fab_rst_n (i_fab_rst_n),
+      .i_tx_valid  (i_axis_tx_tvalid),
+      .o_tx_ready  (o_axis_tx_tready),
+      .i_tx_data   (i_axis_tx_tdata),
+      .i_tx_len    ('0),
+      .i_tx_keep   (i_axis_tx_tkeep),
+      .i_tx_last   (i_axis_tx_tlast),
+      .o_rx_valid  (o_axis_rx_tvalid),
+      .i_rx_ready  (i_axis_rx_tready),
+      .o_rx_data   (o_axis_rx_tdata),
+      .o_rx_len    (),
+      .o_rx_keep   (o_axis_rx_tkeep),
+      .o_rx_last   (o_axis_rx_tlast),
+      .i_run       (fab_run),
+      .i_start     (fab_start),
+      .o_tx_slot   (tx_slot_wr[CH_STR]),
+      .i_rx_slot_ok(rx_slot_ok[CH_STR]),
+      .i_rx_slot   (rx_slot_rd[CH_STR])
+  );
+
+  // Flit assembly
+  mh_pack u_pack (
+      .i_clk           (i_lnk_clk),
+      .i_rst_n         (i_lnk_rst_n),
+      .i_txs_ok        (tx_slot_ok),
+      .i_txs           (tx_slot_rd),
+      .i_xing_start    (xing_lnk_start),
+      .o_txq_cred_total(txq_cred_total),
+      .i_weight        (weight),
+      .i_ll_en         (ll_en),
+      .i_ll_class      (ll_class),
+      .i_rx_accept     (rx_accept),
+      .i_rx_hdr        (mh_hdr_t'(rx_word[HDR_BITS-1:0])),
+      .i_cred_free     (cred_free),
+      .i_clean         (link_clean),
+      .i_clean_free    (clean_free),
+      .o_body_valid    (body_valid),
+      .o_body          (body),
+      .i_body_ready    (body_ready),
+      .o_rem_cred      (rem_cred),
+      .o_proto_err     (pack_proto_err),
+      .o_lost_msg      (pack_lost_msg),
+      .o_null_drop     (pack_null_drop)
+  );
+
+  // Flit reassembly
+  mh_unpack u_unpack (
+      .i_clk           (i_lnk_clk),
+      .i_rst_n         (i_lnk_rst_n),
+      .i_rx_word       (rx_word),
+      .i_rx_accept     (rx_accept),
+      .i_xing_start    (xing_lnk_start),
+      .i_rx_wr_en      (rx_wr_en),
+      .o_rxs_valid     (rxs_valid),
+      .o_rxs_msg       (rxs_msg),
+      .i_txs_ok        (tx_slot_ok),
+      .i_rxo_cred_total(rxo_cred_total),
+      .i_hold          (drain_hold),
+      .o_cred_free     (cred_free),
+      .i_clean         (link_clean),
+      .o_clean_free    (clean_free),
+      .o_lost_msg      (unpack_lost_msg)
+  );
+
+  // Replay and CRC
+  mh_retry u_retry (
+      .i_clk              (i_lnk_clk),
+      .i_rst_n            (i_lnk_rst_n),
+      .i_body_valid       (body_valid),
+      .i_body             (body),
+      .o_body_ready       (body_ready),
+      .i_link_active      (link_active),
+      .i_send_init        (send_init),
+      .i_init_fresh       (init_fresh),
+      .i_init_cleaned     (init_cleaned),
+      .i_clean            (link_clean),
+      .i_replay_req       (replay_req),
+      .i_replay_seq       (replay_seq),
+      .o_tx_word          (o_phy_tx_data),
+      .o_tx_valid         (o_phy_tx_valid),
+      .i_rx_word          (rx_word),
+      .i_rx_valid         (rx_valid),
+      .o_rx_accept        (rx_accept),
+      .o_rx_good          (rx_good),
+      .o_rx_init          (rx_init),
+      .o_rx_init_info     (rx_init_info),
+      .i_replay_timeout   (replay_timeout),
+      .i_replay_limit     (replay_limit),
+      .o_retrain_req      (retry_retrain_req),
+      .o_proto_err        (retry_proto_err),
+      .o_evt_crc_err      (evt_crc_err),
+      .o_evt_nak_sent     (evt_nak_sent),
+      .o_evt_nak_rcvd     (evt_nak_rcvd),
+      .o_evt_replay       (evt_replay),
+      .o_evt_replayed_flit(evt_replayed_flit),
+      .o_evt_timeout      (evt_timeout),
+      .o_evt_lost_flits   (evt_lost_flits)
+  );
+
+  // Link control
+  mh_lctl u_lctl (
+      .i_clk          (i_lnk_clk),
+      .i_rst_n        (i_lnk_rst_n),
+      .o_phy_link_en  (o_phy_link_en),
+      .i_phy_link_up  (i_phy_link_up),
+      .i_phy_rx_data  (i_phy_rx_data),
+      .i_phy_rx_valid (i_phy_rx_valid),
+      .o_rx_word      (rx_word),
+      .o_rx_valid     (rx_valid),
+      .o_link_active  (link_active),
+      .o_send_init    (send_init),
+      .o_init_fresh   (init_fresh),
+      .o_init_cleaned (init_cleaned),
+      .o_clean        (link_clean),
+      .o_replay_req   (replay_req),
+      .o_replay_seq   (replay_seq),
+      .i_rx_good      (rx_good),
+      .i_rx_init      (rx_init),
+      .i_rx_init_info (rx_init_info),
+      .i_retrain_req  (retry_retrain_req),
+      .i_proto_err    ({pack_proto_err, retry_proto_err}),
+      .i_link_en      (link_en),
+      .i_sw_retrain   (sw_retrain),
+      .o_state        (link_state),
+      .o_evt_retrain  (evt_retrain),
+      .i_ratio_pend   (pend_valid),
+      .o_hold         (drain_hold),
+      .i_drained      (drained),
+      .o_switch       (ratio_switch),
+      .i_switch_done  (switch_done),
+      .i_xing_run     (xing_run)
+  );
+
+  // Registers
+  mh_regs u_regs (
+      .i_apb_clk          (i_apb_clk),
+      .i_apb_rst_n        (i_apb_rst_n),
+      .i_lnk_clk          (i_lnk_clk),
+      .i_lnk_rst_n        (i_lnk_rst_n),
+      .i_psel             (i_apb_psel),
+      .i_penable          (i_apb_penable),
+      .i_pwrite           (i_apb_pwrite),
+      .i_paddr            (i_apb_paddr),
+      .i_pwdata           (i_apb_pwdata),
+      .i_pstrb            (i_apb_pstrb),
+      .i_pprot            (i_apb_pprot),
+      .o_prdata           (o_apb_prdata),
+      .o_pready           (o_apb_pready),
+      .o_pslverr          (o_apb_pslverr),
+      .o_irq              (o_irq),
+      .o_link_en          (link_en),
+      .o_sw_retrain       (sw_retrain),
+      .o_ch_en            (ch_en),
+      .o_weight           (weight),
+      .o_ll_en            (ll_en),
+      .o_ll_class         (ll_class),
+      .o_replay_timeout   (replay_timeout),
+      .o_replay_limit     (replay_limit),
+      .o_pend_valid       (pend_valid),
+      .o_pend_p           (pend_p),
+      .o_pend_q           (pend_q),
+      .i_switch_done      (switch_done),
+      .i_link_state       (link_state),
+      .i_phy_link_up      (i_phy_link_up),
+      .i_locked           (seq_locked),
+      .i_xing_run         (xing_run),
+      .i_act_p            (act_p),
+      .i_act_q            (act_q),
+      .i_tx_lat           (tx_lat),
+      .i_rx_lat           (rx_lat),
+      .i_rem_cred         (rem_cred),
+      .i_evt_crc_err      (evt_crc_err),
+      .i_evt_nak_sent     (evt_nak_sent),
+      .i_evt_nak_rcvd     (evt_nak_rcvd),
+      .i_evt_replay       (evt_replay),
+      .i_evt_replayed_flit(evt_replayed_flit),
+      .i_evt_timeout      (evt_timeout),
+      .i_evt_retrain      (evt_retrain),
+      .i_evt_sync_err     (sync_err),
+      .i_evt_proto_err    ({pack_proto_err, retry_proto_err}),
+      .i_evt_null_drop    (pack_null_drop),
+      .i_evt_lost_flits   (evt_lost_flits),
+      .i_evt_lost_msg     ({unpack_lost_msg, pack_lost_msg})
+  );
+
+endmodule
