@@ -52,7 +52,6 @@ package mh_pkg;
   localparam int unsigned APB_DATA_BITS = 32;
 
   // Format codes
-  localparam logic [2:0] FMT_N_ESC = 3'd7;
   localparam logic [5:0] FMT_NUL = 6'b111_111;
   localparam logic [5:0] FMT_INIT = 6'b111_110;
 

@@ -48,4 +48,456 @@ module mh_rseq
     output logic                     o_fab_start,
     output logic [XING_IDX_BITS-1:0] o_fab_idx
 );
+
+  localparam int unsigned SUM_BITS = RATIO_BITS + 1;
+
+  // One link cycle of the schedule
+  typedef struct packed {
+    logic bound;
+    logic on_edge;
+    logic slot;
+    logic first;
+    logic load;
+    logic hold;
+    logic [XING_IDX_BITS-1:0] idx;
+  } cycle_t;
+
+  // Valid ratio, lowest terms not checked
+  function automatic logic ratio_valid(input logic [RATIO_BITS-1:0] p,
+                                       input logic [RATIO_BITS-1:0] q);
+    return (p != '0) && (p <= q) && (q <= RATIO_BITS'(Q_MAX)) && ({p, 2'b00} >= {2'b00, q});
+  endfunction
+
+  // Twice x modulo q, for x < q
+  function automatic logic [RATIO_BITS-1:0] double_mod(input logic [RATIO_BITS-1:0] x,
+                                                       input logic [RATIO_BITS-1:0] q);
+    logic [SUM_BITS-1:0] twice;
+    twice = {x, 1'b0};
+    if (twice >= {1'b0, q}) begin
+      twice = twice - {1'b0, q};
+    end
+    return twice[RATIO_BITS-1:0];
+  endfunction
+
+  // Link domain state
+  logic locked_r;
+  logic allow_r;
+  logic armed;
+  logic [RATIO_BITS-1:0] look_p_r;
+  logic [RATIO_BITS-1:0] look_q_r;
+  logic [RATIO_BITS-1:0] look_phase_r;
+  logic [RATIO_BITS-1:0] look_accum_r;
+  logic look_run_r;
+  logic [XING_IDX_BITS-1:0] look_idx_r;
+  // Link cycles two ahead, one ahead and current, then the one behind
+  cycle_t plan_r;
+  cycle_t next_r;
+  // The start and load flags of the current cycle feed only the checks
+  /* verilator lint_off UNUSEDSIGNAL */
+  cycle_t now_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic last_slot_r;
+  logic last_on_edge_r;
+  logic last_hold_r;
+  logic [XING_IDX_BITS-1:0] last_idx_r;
+  logic fab_go_r;
+  logic xing_run_r;
+  logic sync_err_r;
+  logic switch_seen_r;
+  logic switch_req_r;
+  logic [RATIO_BITS-1:0] new_p_r;
+  logic [RATIO_BITS-1:0] new_q_r;
+  logic [RATIO_BITS-1:0] act_p_r;
+  logic [RATIO_BITS-1:0] act_q_r;
+  logic done_r;
+  logic [1:0] hold_reads_r;
+  logic drained_r;
+
+  logic run_ratio_ok;
+  logic sync_bad;
+  logic halt;
+  logic look_bound;
+  logic look_edge;
+  logic switch_now;
+  logic run_ok;
+  logic hp_run;
+  logic [RATIO_BITS-1:0] step_p;
+  logic [RATIO_BITS-1:0] step_q;
+  logic [SUM_BITS-1:0] look_sum;
+  logic [SUM_BITS-1:0] step_sum;
+  logic look_wrap;
+  logic [RATIO_BITS-1:0] look_phase_nxt;
+  logic [RATIO_BITS-1:0] look_accum_nxt;
+  cycle_t plan_nxt;
+  cycle_t next_nxt;
+  cycle_t now_nxt;
+  logic [RATIO_BITS-1:0] lock_phase;
+  logic [RATIO_BITS-1:0] lock_accum;
+  logic tx_on_edge;
+  logic tx_late;
+  logic tx_hold;
+  logic switch_rise;
+
+  // Fabric domain state
+  logic fab_allow;
+  logic fab_run;
+  logic fab_run_r;
+  logic [XING_IDX_BITS-1:0] fab_idx_r;
+
+  // Check the sync pulse against the schedule. A bad pulse only clears the
+  // next state, so the enables of this cycle still take effect.
+  assign run_ratio_ok = ratio_valid(i_run_p, i_run_q);
+  assign sync_bad = locked_r && (i_sync != now_r.bound);
+
+  // Stop the link side at once on a sync error or a fabric half not armed
+  assign halt = sync_bad || !armed || !locked_r;
+
+  // Bresenham step for the link cycle three ahead
+  assign look_bound = (look_phase_r == '0);
+  assign look_sum = {1'b0, look_accum_r} + {1'b0, look_p_r};
+  assign look_edge = (look_accum_r == '0) || (look_sum > {1'b0, look_q_r});
+  assign switch_now = locked_r && look_bound && switch_req_r;
+  assign step_p = switch_now ? i_pend_p : look_p_r;
+  assign step_q = switch_now ? i_pend_q : look_q_r;
+  assign step_sum = {1'b0, look_accum_r} + {1'b0, step_p};
+  assign look_wrap = ({1'b0, look_phase_r} + 1'b1 >= {1'b0, step_q});
+  assign look_phase_nxt = look_wrap ? '0 : look_phase_r + 1'b1;
+  assign look_accum_nxt = look_wrap ? '0 :
+      (step_sum >= {1'b0, step_q}) ? RATIO_BITS'(step_sum - {1'b0, step_q}) :
+      step_sum[RATIO_BITS-1:0];
+
+  // Start or continue a run only at a boundary
+  assign run_ok = locked_r && allow_r && !halt;
+  assign hp_run = look_bound ? run_ok : look_run_r && !halt;
+
+  // Plan that cycle and advance the pipeline
+  always_comb begin
+    plan_nxt         = '0;
+    plan_nxt.bound   = look_bound;
+    plan_nxt.on_edge = (look_accum_r == '0);
+    plan_nxt.slot    = look_edge && hp_run;
+    plan_nxt.first   = look_bound && run_ok && (!look_run_r || switch_now);
+    plan_nxt.load    = switch_now;
+    plan_nxt.idx     = plan_nxt.first ? '0 : look_idx_r;
+
+    next_nxt         = plan_r;
+    next_nxt.hold    = plan_r.slot && i_hold;
+    now_nxt          = next_r;
+
+    if (halt) begin
+      plan_nxt.slot  = 1'b0;
+      plan_nxt.first = 1'b0;
+      next_nxt.slot  = 1'b0;
+      next_nxt.first = 1'b0;
+      now_nxt.slot   = 1'b0;
+    end
+    if (sync_bad) begin
+      plan_nxt.load = 1'b0;
+      next_nxt.load = 1'b0;
+    end
+  end
+
+  // Lookahead state after the lock edge, phase 4 mod q and accumulator 4p mod q
+  assign lock_phase = double_mod(
+      double_mod((i_run_q == RATIO_BITS'(1'b1)) ? '0 : RATIO_BITS'(1'b1), i_run_q), i_run_q
+  );
+  assign lock_accum = double_mod(double_mod((i_run_p == i_run_q) ? '0 : i_run_p, i_run_q), i_run_q);
+
+  // Lock, schedule and run
+  always_ff @(posedge i_lnk_clk) begin
+    if (!i_lnk_rst_n) begin
+      locked_r     <= 1'b0;
+      look_p_r     <= i_run_p;
+      look_q_r     <= i_run_q;
+      look_phase_r <= '0;
+      look_accum_r <= '0;
+      look_run_r   <= 1'b0;
+      look_idx_r   <= '0;
+      plan_r       <= '0;
+      next_r       <= '0;
+      now_r        <= '0;
+      fab_go_r     <= 1'b0;
+      xing_run_r   <= 1'b0;
+      sync_err_r   <= 1'b0;
+    end else if (!locked_r) begin
+      look_p_r   <= i_run_p;
+      look_q_r   <= i_run_q;
+      look_run_r <= 1'b0;
+      plan_r     <= '0;
+      next_r     <= '0;
+      now_r      <= '0;
+      fab_go_r   <= 1'b0;
+      xing_run_r <= 1'b0;
+      sync_err_r <= 1'b0;
+
+      // Lock on the first sync pulse, which this edge samples as phase 1
+      if (i_sync && run_ratio_ok) begin
+        locked_r     <= 1'b1;
+        look_phase_r <= lock_phase;
+        look_accum_r <= lock_accum;
+        plan_r.bound <= (i_run_q == RATIO_BITS'(1'b1)) || (i_run_q == RATIO_BITS'(2'd3));
+        next_r.bound <= (i_run_q == RATIO_BITS'(1'b1)) || (i_run_q == RATIO_BITS'(2'd2));
+        now_r.bound  <= (i_run_q == RATIO_BITS'(1'b1));
+      end
+    end else begin
+      locked_r     <= !sync_bad;
+      look_phase_r <= look_phase_nxt;
+      look_accum_r <= look_accum_nxt;
+      look_run_r   <= hp_run;
+      if (switch_now) begin
+        look_p_r <= i_pend_p;
+        look_q_r <= i_pend_q;
+      end
+      if (plan_nxt.slot) begin
+        look_idx_r <= plan_nxt.idx + 1'b1;
+      end
+      plan_r     <= plan_nxt;
+      next_r     <= next_nxt;
+      now_r      <= now_nxt;
+      fab_go_r   <= plan_r.slot && plan_r.first && !halt;
+      xing_run_r <= !halt && (xing_run_r || (plan_r.slot && plan_r.first));
+      sync_err_r <= sync_bad;
+    end
+  end
+
+  // Keep the cycle behind for reads of edges inside a cycle
+  always_ff @(posedge i_lnk_clk) begin
+    if (!i_lnk_rst_n) begin
+      last_slot_r    <= 1'b0;
+      last_on_edge_r <= 1'b0;
+      last_hold_r    <= 1'b0;
+      last_idx_r     <= '0;
+    end else begin
+      last_slot_r    <= now_r.slot && !halt;
+      last_on_edge_r <= now_r.on_edge;
+      last_hold_r    <= now_r.hold;
+      last_idx_r     <= now_r.idx;
+    end
+  end
+
+  // Raise allow only once the fabric half is seen stopped
+  always_ff @(posedge i_lnk_clk) begin
+    if (!i_lnk_rst_n) begin
+      allow_r <= 1'b0;
+    end else if (!allow_r) begin
+      allow_r <= locked_r && !sync_bad && !armed;
+    end else begin
+      allow_r <= locked_r && !sync_bad;
+    end
+  end
+
+  // Take a switch request on its rising edge
+  assign switch_rise = i_switch && !switch_seen_r && i_pend_valid && ratio_valid(
+      i_pend_p, i_pend_q
+  );
+
+  // Ratio change
+  always_ff @(posedge i_lnk_clk) begin
+    if (!i_lnk_rst_n) begin
+      switch_seen_r <= 1'b0;
+      switch_req_r  <= 1'b0;
+      new_p_r       <= i_run_p;
+      new_q_r       <= i_run_q;
+      act_p_r       <= i_run_p;
+      act_q_r       <= i_run_q;
+      done_r        <= 1'b0;
+    end else begin
+      switch_seen_r <= i_switch;
+      done_r        <= next_r.load;
+
+      // Retry a load that a sync error cut off before its strobe
+      if (switch_rise || (sync_bad && plan_r.load)) begin
+        switch_req_r <= 1'b1;
+      end else if (switch_now && !sync_bad) begin
+        switch_req_r <= 1'b0;
+      end
+
+      if (switch_now) begin
+        new_p_r <= i_pend_p;
+        new_q_r <= i_pend_q;
+      end
+
+      if (!locked_r) begin
+        act_p_r <= i_run_p;
+        act_q_r <= i_run_q;
+      end else if (next_r.load) begin
+        act_p_r <= new_p_r;
+        act_q_r <= new_q_r;
+      end
+    end
+  end
+
+  // Transmit read for an edge on this cycle, or one inside the last
+  assign tx_on_edge = now_r.slot && now_r.on_edge;
+  assign tx_late    = last_slot_r && !last_on_edge_r;
+  assign tx_hold    = tx_on_edge ? now_r.hold : last_hold_r;
+
+  // Drain after the read of the first slot written once the fabric held
+  always_ff @(posedge i_lnk_clk) begin
+    if (!i_lnk_rst_n || !i_hold) begin
+      hold_reads_r <= '0;
+      drained_r    <= 1'b0;
+    end else begin
+      if ((tx_on_edge || tx_late) && tx_hold && (hold_reads_r != 2'd2)) begin
+        hold_reads_r <= hold_reads_r + 1'b1;
+      end
+      if ((hold_reads_r == 2'd2) || !xing_run_r) begin
+        drained_r <= 1'b1;
+      end
+    end
+  end
+
+  // Link-side outputs
+  assign o_rx_wr_en    = plan_r.slot;
+  assign o_rx_wr_idx   = plan_r.idx;
+  assign o_lnk_start   = plan_r.slot && plan_r.first;
+  assign o_tx_rd_en    = tx_on_edge || tx_late;
+  assign o_tx_rd_idx   = tx_on_edge ? now_r.idx : last_idx_r;
+  assign o_ratio_load  = next_r.load;
+  assign o_ratio_p     = new_p_r;
+  assign o_ratio_q     = new_q_r;
+  assign o_switch_done = done_r;
+  assign o_drained     = drained_r;
+  assign o_locked      = locked_r;
+  assign o_xing_run    = xing_run_r;
+  assign o_sync_err    = sync_err_r;
+  assign o_act_p       = act_p_r;
+  assign o_act_q       = act_q_r;
+  assign o_tx_lat      = (act_p_r == RATIO_BITS'(1'b1)) ? 2'd1 : 2'd2;
+  assign o_rx_lat      = (act_p_r == RATIO_BITS'(1'b1)) ? 2'd1 : 2'd2;
+
+  // Allow into the fabric domain
+  mh_sync #(
+      .WIDTH      (1),
+      .RESET_VALUE(1'b0)
+  ) u_allow_sync (
+      .i_clk  (i_fab_clk),
+      .i_rst_n(i_fab_rst_n),
+      .i_d    (allow_r),
+      .o_q    (fab_allow)
+  );
+
+  // The echo resets to armed, so after a link reset the link side waits
+  // until it has really seen the fabric half stop.
+  mh_sync #(
+      .WIDTH      (1),
+      .RESET_VALUE(1'b1)
+  ) u_armed_sync (
+      .i_clk  (i_lnk_clk),
+      .i_rst_n(i_lnk_rst_n),
+      .i_d    (fab_allow),
+      .o_q    (armed)
+  );
+
+  // fab_go_r is high only in link cycle q-1 before a start, so it is seen by
+  // the boundary fabric edge alone, with one link period of margin. A link
+  // reset can only suppress it or end it on that edge. Every other path from
+  // the link domain into the fabric half goes through u_allow_sync.
+  assign fab_run     = fab_allow && (fab_run_r || fab_go_r);
+  assign o_fab_run   = fab_run;
+  assign o_fab_start = fab_allow && fab_go_r;
+  assign o_fab_idx   = fab_go_r ? '0 : fab_idx_r;
+
+  // Fabric slot counter
+  always_ff @(posedge i_fab_clk) begin
+    if (!i_fab_rst_n) begin
+      fab_run_r <= 1'b0;
+      fab_idx_r <= '0;
+    end else begin
+      fab_run_r <= fab_run;
+      fab_idx_r <= fab_run ? o_fab_idx + 1'b1 : '0;
+    end
+  end
+
+`ifndef SYNTHESIS
+
+  // Slots counted over each lookahead hyperperiod
+  logic [RATIO_BITS:0] hp_slots;
+  logic hp_full;
+
+  always_ff @(posedge i_lnk_clk) begin
+    if (!i_lnk_rst_n || !locked_r) begin
+      hp_slots <= '0;
+      hp_full  <= 1'b0;
+    end else if (look_bound) begin
+      hp_slots <= {{RATIO_BITS{1'b0}}, plan_nxt.slot};
+      hp_full  <= plan_nxt.slot && !switch_now;
+    end else begin
+      hp_slots <= hp_slots + {{RATIO_BITS{1'b0}}, plan_nxt.slot};
+      hp_full  <= hp_full && plan_nxt.slot == look_edge;
+    end
+  end
+
+  // Exactly p slots in every fully run hyperperiod
+  a_slots_per_hp :
+  assert property (@(posedge i_lnk_clk) disable iff (!i_lnk_rst_n)
+      (locked_r && look_bound && hp_full && !halt) |-> (hp_slots == {1'b0, look_p_r}));
+
+  // Accumulator stays below q
+  a_accum_range :
+  assert property (@(posedge i_lnk_clk) disable iff (!i_lnk_rst_n)
+      locked_r |-> (look_accum_r < look_q_r) && (look_phase_r < look_q_r));
+
+  // Two fabric edges never share a transmit read
+  a_one_tx_read :
+  assert property (@(posedge i_lnk_clk) disable iff (!i_lnk_rst_n) !(tx_on_edge && tx_late));
+
+  // Each transmit read pairs with the receive write of the same fabric edge
+  a_tx_pair_on_edge :
+  assert property (@(posedge i_lnk_clk) disable iff (!i_lnk_rst_n) tx_on_edge |-> $past(
+      o_rx_wr_en, 2
+  ) && ($past(
+      o_rx_wr_idx, 2
+  ) == o_tx_rd_idx));
+
+  a_tx_pair_late :
+  assert property (@(posedge i_lnk_clk) disable iff (!i_lnk_rst_n) tx_late |-> $past(
+      o_rx_wr_en, 3
+  ) && ($past(
+      o_rx_wr_idx, 3
+  ) == o_tx_rd_idx));
+
+  // Boundary cycles carry a fabric edge on their opening edge
+  a_bound_on_edge :
+  assert property (@(posedge i_lnk_clk) disable iff (!i_lnk_rst_n)
+      (locked_r && plan_r.bound && plan_r.slot) |-> plan_r.on_edge);
+
+  // Runs and ratios start on a boundary
+  a_first_on_bound :
+  assert property (@(posedge i_lnk_clk) disable iff (!i_lnk_rst_n)
+      (now_r.first || now_r.load) |-> now_r.bound);
+
+  // A start is launched only in the last cycle of a hyperperiod
+  a_go_before_bound :
+  assert property (@(posedge i_lnk_clk) disable iff (!i_lnk_rst_n) fab_go_r |-> next_r.bound);
+
+  // No enable before lock
+  a_no_enable_unlocked :
+  assert property (@(posedge i_lnk_clk) disable iff (!i_lnk_rst_n)
+      !locked_r |-> !o_tx_rd_en && !o_rx_wr_en && !fab_go_r);
+
+  // Ratio load in the last cycle before a boundary
+  a_load_before_bound :
+  assert property (@(posedge i_lnk_clk) disable iff (!i_lnk_rst_n) o_ratio_load |-> next_r.bound);
+
+  // A switch request comes with a checked pending ratio
+  a_switch_pending :
+  assert property (@(posedge i_lnk_clk) disable iff (!i_lnk_rst_n)
+      (i_switch && !switch_seen_r) |-> i_pend_valid && ratio_valid(
+      i_pend_p, i_pend_q
+  ));
+
+  // Fabric runs start at index zero and count up by one
+  a_fab_start_idx :
+  assert property (@(posedge i_fab_clk) disable iff (!i_fab_rst_n)
+      o_fab_start |-> (o_fab_idx == '0));
+
+  a_fab_idx_step :
+  assert property (@(posedge i_fab_clk) disable iff (!i_fab_rst_n)
+      (fab_run && !o_fab_start) |=> !fab_run || o_fab_start || (o_fab_idx == $past(
+      o_fab_idx
+  ) + 1'b1));
+
+`endif
+
 endmodule

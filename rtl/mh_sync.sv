@@ -9,4 +9,23 @@ module mh_sync #(
     input  logic [WIDTH-1:0] i_d,
     output logic [WIDTH-1:0] o_q
 );
+
+  // This is the one place where a library synchronizer cell goes. Every
+  // bit is synchronized on its own, so a bus must only carry levels that
+  // are allowed to arrive one cycle apart.
+  logic [WIDTH-1:0] meta_r;
+  logic [WIDTH-1:0] sync_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      meta_r <= RESET_VALUE;
+      sync_r <= RESET_VALUE;
+    end else begin
+      meta_r <= i_d;
+      sync_r <= meta_r;
+    end
+  end
+
+  assign o_q = sync_r;
+
 endmodule

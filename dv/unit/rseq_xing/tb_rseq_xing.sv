@@ -1,0 +1,1129 @@
+// Sequencer and crossing testbench
+
+`timescale 1ps / 1ps
+
+module tb_rseq_xing;
+  import mh_pkg::*;
+
+  localparam int unsigned HISTORY = 8;
+  localparam int unsigned PRINT_LIMIT = 30;
+  localparam int unsigned STALL_LIMIT = 96;
+
+  // Crossing word of the test traffic
+  typedef struct packed {
+    logic valid;
+    logic hold;
+    logic [29:0] seq;
+  } word_t;
+
+  // One scheduled write, waiting for its paired read
+  typedef struct {
+    logic [XING_IDX_BITS-1:0] idx;
+    longint unsigned time_ps;
+    word_t data;
+  } transfer_t;
+
+  // Clocks, resets and clock generator
+  logic lnk_clk = 1'b0;
+  logic fab_clk = 1'b0;
+  logic lnk_rst_n = 1'b0;
+  logic fab_rst_n = 1'b0;
+  logic sync = 1'b0;
+  int unsigned cur_p = 1;
+  int unsigned cur_q = 1;
+  longint unsigned tick = 2;
+  int unsigned hp_no = 0;
+  int unsigned lnk_k = 0;
+  int unsigned lnk_hp = 0;
+  int unsigned fab_j = 0;
+  int unsigned fab_hp = 0;
+  int unsigned slip_hp = 0;
+  int unsigned spurious_hp = 0;
+  int unsigned spurious_k = 0;
+  int unsigned missing_hp = 0;
+  int unsigned hp_p[HISTORY];
+  int unsigned hp_q[HISTORY];
+  bit hp_slip[HISTORY];
+
+  // Link control stand-in
+  logic pend_valid = 1'b0;
+  logic [RATIO_BITS-1:0] pend_p = '0;
+  logic [RATIO_BITS-1:0] pend_q = '0;
+  logic hold = 1'b0;
+  logic switch_req = 1'b0;
+
+  // Sequencer outputs
+  logic drained;
+  logic ratio_load;
+  logic [RATIO_BITS-1:0] ratio_p;
+  logic [RATIO_BITS-1:0] ratio_q;
+  logic switch_done;
+  logic locked;
+  logic xing_run;
+  logic sync_err;
+  logic [RATIO_BITS-1:0] act_p;
+  logic [RATIO_BITS-1:0] act_q;
+  logic [1:0] tx_lat;
+  logic [1:0] rx_lat;
+  logic lnk_start;
+  logic tx_rd_en;
+  logic [XING_IDX_BITS-1:0] tx_rd_idx;
+  logic rx_wr_en;
+  logic [XING_IDX_BITS-1:0] rx_wr_idx;
+  logic fab_run;
+  logic fab_start;
+  logic [XING_IDX_BITS-1:0] fab_idx;
+
+  // Crossing data
+  word_t tx_wr_data;
+  word_t tx_rd_data;
+  logic tx_rd_ok;
+  word_t rx_wr_data;
+  word_t rx_rd_data;
+  logic rx_rd_ok;
+
+  // Traffic models
+  logic [29:0] fab_seq = '0;
+  logic tx_valid_r = 1'b0;
+  logic fab_hold_r = 1'b0;
+  logic [29:0] lnk_seq = '0;
+  logic lnk_valid_r = 1'b0;
+  logic [29:0] tx_expect = '0;
+  logic [29:0] rx_expect = '0;
+  bit model_clear = 1'b0;
+  bit tx_resync = 1'b0;
+  bit rx_resync = 1'b0;
+  bit tx_gap_ok = 1'b0;
+  bit rx_gap_ok = 1'b0;
+
+  // Pairing records
+  transfer_t tx_queue[$];
+  transfer_t rx_queue[$];
+  word_t last_fab_data[16];
+  longint unsigned last_fab_time[16];
+  bit fab_written[16];
+  word_t last_lnk_data[16];
+  longint unsigned last_lnk_time[16];
+  bit lnk_written[16];
+
+  // Per-hyperperiod counts
+  int unsigned count_tx[HISTORY];
+  int unsigned count_rx[HISTORY];
+  bit strict_all[HISTORY];
+  bit fab_all[HISTORY];
+
+  // Check state and results
+  bit lnk_ready = 1'b0;
+  bit fab_ready = 1'b0;
+  bit checking = 1'b0;
+  bit quiet_after_error = 1'b0;
+  longint unsigned fab_reset_time = 0;
+  bit fab_reset_watch = 1'b0;
+  bit fab_reset_seen = 1'b0;
+  int unsigned fab_run_after_link_reset = 0;
+  bit link_reset_watch = 1'b0;
+  int unsigned errors = 0;
+  int unsigned hp_checked = 0;
+  longint unsigned tx_pairs = 0;
+  longint unsigned rx_pairs = 0;
+  longint unsigned tx_msgs = 0;
+  longint unsigned rx_msgs = 0;
+  longint unsigned lost_msgs = 0;
+  int unsigned sync_errs_seen = 0;
+  bit drained_seen = 1'b0;
+  int unsigned last_lnk_start_hp = 0;
+  int unsigned last_fab_start_hp = 0;
+  int unsigned prev_lnk_hp = 0;
+  bit sync_stop_watch = 1'b0;
+  int unsigned fab_run_after_sync_err = 0;
+  int unsigned stall_max = 0;
+
+  assign tx_wr_data = '{valid: tx_valid_r, hold: 1'b0, seq: fab_seq};
+  assign rx_wr_data = '{valid: lnk_valid_r && !hold, hold: hold, seq: lnk_seq};
+
+  // Units under test
+  mh_rseq u_rseq (
+      .i_lnk_clk    (lnk_clk),
+      .i_lnk_rst_n  (lnk_rst_n),
+      .i_fab_clk    (fab_clk),
+      .i_fab_rst_n  (fab_rst_n),
+      .i_sync       (sync),
+      .i_run_p      (RATIO_BITS'(cur_p)),
+      .i_run_q      (RATIO_BITS'(cur_q)),
+      .i_pend_valid (pend_valid),
+      .i_pend_p     (pend_p),
+      .i_pend_q     (pend_q),
+      .i_hold       (hold),
+      .o_drained    (drained),
+      .i_switch     (switch_req),
+      .o_ratio_load (ratio_load),
+      .o_ratio_p    (ratio_p),
+      .o_ratio_q    (ratio_q),
+      .o_switch_done(switch_done),
+      .o_locked     (locked),
+      .o_xing_run   (xing_run),
+      .o_sync_err   (sync_err),
+      .o_act_p      (act_p),
+      .o_act_q      (act_q),
+      .o_tx_lat     (tx_lat),
+      .o_rx_lat     (rx_lat),
+      .o_lnk_start  (lnk_start),
+      .o_tx_rd_en   (tx_rd_en),
+      .o_tx_rd_idx  (tx_rd_idx),
+      .o_rx_wr_en   (rx_wr_en),
+      .o_rx_wr_idx  (rx_wr_idx),
+      .o_fab_run    (fab_run),
+      .o_fab_start  (fab_start),
+      .o_fab_idx    (fab_idx)
+  );
+
+  mh_xing #(
+      .WIDTH($bits(word_t))
+  ) u_tx_xing (
+      .i_wr_clk  (fab_clk),
+      .i_wr_rst_n(fab_rst_n),
+      .i_wr_en   (fab_run),
+      .i_wr_idx  (fab_idx),
+      .i_wr_data (tx_wr_data),
+      .i_rd_clk  (lnk_clk),
+      .i_rd_rst_n(lnk_rst_n),
+      .i_rd_en   (tx_rd_en),
+      .i_rd_idx  (tx_rd_idx),
+      .o_rd_ok   (tx_rd_ok),
+      .o_rd_data (tx_rd_data)
+  );
+
+  mh_xing #(
+      .WIDTH($bits(word_t))
+  ) u_rx_xing (
+      .i_wr_clk  (lnk_clk),
+      .i_wr_rst_n(lnk_rst_n),
+      .i_wr_en   (rx_wr_en),
+      .i_wr_idx  (rx_wr_idx),
+      .i_wr_data (rx_wr_data),
+      .i_rd_clk  (fab_clk),
+      .i_rd_rst_n(fab_rst_n),
+      .i_rd_en   (fab_run),
+      .i_rd_idx  (fab_idx),
+      .o_rd_ok   (rx_rd_ok),
+      .o_rd_data (rx_rd_data)
+  );
+
+  // Report a failed check
+  function automatic void fail(input string message);
+    errors++;
+    if (errors <= PRINT_LIMIT) begin
+      $display("[%0t] ERROR: %s", $time, message);
+    end
+  endfunction
+
+  // Check one message of a stream
+  function automatic void check_seq(inout logic [29:0] expect_seq, inout bit gap_ok,
+                                    input logic [29:0] seq, input string name);
+    if (seq == expect_seq) begin
+      expect_seq = seq + 1'b1;
+    end else if (seq > expect_seq) begin
+      if (checking && !gap_ok) begin
+        fail($sformatf("%s message %0d lost, next was %0d", name, expect_seq, seq));
+      end
+      lost_msgs += 64'(seq - expect_seq);
+      expect_seq = seq + 1'b1;
+    end else begin
+      fail($sformatf("%s message %0d repeated or out of order, expected %0d", name, seq, expect_seq
+           ));
+    end
+    gap_ok = 1'b0;
+  endfunction
+
+  // Generate one hyperperiod of both clocks with the PLL sync pulse. The half
+  // periods come from the ratio of each test case and are never zero.
+  /* verilator lint_off ZERODLY */
+  task automatic clock_hyperperiod();
+    int unsigned p;
+    int unsigned q;
+    int unsigned slot;
+    longint unsigned link_half;
+    longint unsigned fab_half;
+    bit load_seen;
+
+    p = cur_p;
+    q = cur_q;
+    link_half = tick / 2;
+    fab_half = tick * q / (2 * p);
+    hp_no++;
+    slot = hp_no % HISTORY;
+    hp_p[slot] = p;
+    hp_q[slot] = q;
+    hp_slip[slot] = (slip_hp == hp_no);
+    load_seen = 1'b0;
+
+    fork
+      begin
+        for (int unsigned k = 0; k < q; k++) begin
+          lnk_k   = k;
+          lnk_hp  = hp_no;
+          lnk_clk = 1'b1;
+          sync <= (k == 0 && missing_hp != hp_no) || (spurious_hp == hp_no && spurious_k == k);
+          #(link_half);
+          lnk_clk = 1'b0;
+          if (k == q - 1) begin
+            load_seen = ratio_load;
+          end
+          #(link_half);
+        end
+      end
+      begin
+        for (int unsigned j = 0; j < p; j++) begin
+          fab_j   = j;
+          fab_hp  = hp_no;
+          fab_clk = 1'b1;
+          #(fab_half);
+          fab_clk = 1'b0;
+          #(fab_half);
+        end
+      end
+    join
+
+    // Follow the load strobe at this boundary
+    if (load_seen) begin
+      cur_p = int'(ratio_p);
+      cur_q = int'(ratio_q);
+    end
+
+    // Slip one link period with no fabric edge, so the phase moves by 1T
+    if (slip_hp == hp_no) begin
+      lnk_k   = q;
+      lnk_hp  = hp_no;
+      lnk_clk = 1'b1;
+      sync <= 1'b0;
+      #(link_half);
+      lnk_clk = 1'b0;
+      #(link_half);
+    end
+  endtask
+  /* verilator lint_on ZERODLY */
+
+  initial begin : clock_generator
+    forever begin
+      clock_hyperperiod();
+    end
+  end
+
+  // Link side: pairing, counts, start and stream checks
+  always @(posedge lnk_clk) begin : link_side
+    longint unsigned now;
+    transfer_t due;
+    bit due_found;
+    int unsigned slot;
+    int unsigned check_slot;
+    int unsigned prev_slot;
+    int unsigned next_slot;
+
+    // Outputs are defined from the first reset edge on
+    if (!lnk_ready) begin
+      lnk_ready = !lnk_rst_n;
+    end else begin
+      now  = $time;
+      slot = lnk_hp % HISTORY;
+
+      // Messages lost in a fault may leave a gap before the first one of the restarted run
+      if (lnk_start && tx_resync) begin
+        tx_gap_ok = 1'b1;
+        tx_resync = 1'b0;
+      end
+
+      // Pair each transmit read with the fabric write it belongs to
+      while (tx_queue.size() > 0 && tx_queue[0].time_ps + 2 * tick <= now) begin
+        if (checking) begin
+          fail($sformatf(
+               "transmit slot %0d written at %0t was never read",
+               tx_queue[0].idx,
+               tx_queue[0].time_ps
+               ));
+        end
+        void'(tx_queue.pop_front());
+      end
+      due_found = 1'b0;
+      if (tx_queue.size() > 0 && tx_queue[0].time_ps + tick <= now) begin
+        due = tx_queue.pop_front();
+        due_found = 1'b1;
+      end
+      if (checking) begin
+        if (due_found) begin
+          if (!tx_rd_en) begin
+            fail($sformatf("no transmit read for the fabric write of slot %0d", due.idx));
+          end else if (tx_rd_idx != due.idx) begin
+            fail($sformatf(
+                 "transmit read of slot %0d paired with a write of slot %0d", tx_rd_idx, due.idx));
+          end else if (!tx_rd_ok) begin
+            fail($sformatf("transmit read of slot %0d not ok", tx_rd_idx));
+          end else if (tx_rd_data != due.data) begin
+            fail($sformatf("transmit slot %0d data differs", tx_rd_idx));
+          end else begin
+            tx_pairs++;
+          end
+        end else if (tx_rd_en) begin
+          fail($sformatf("transmit read of slot %0d with no fabric write due", tx_rd_idx));
+        end
+      end
+
+      // Never take a stale slot
+      if (tx_rd_en && tx_rd_ok) begin
+        if (!fab_written[tx_rd_idx] || tx_rd_data != last_fab_data[tx_rd_idx] ||
+            now - last_fab_time[tx_rd_idx] >= 4 * tick) begin
+          fail($sformatf("stale transmit slot %0d taken", tx_rd_idx));
+        end
+        if (tx_rd_data.valid) begin
+          check_seq(tx_expect, tx_gap_ok, tx_rd_data.seq, "transmit");
+          tx_msgs++;
+        end
+      end
+
+      // No enable before lock, and none between a sync error and the restart
+      if (lnk_rst_n && !locked && (tx_rd_en || rx_wr_en)) begin
+        fail("link enable while not locked");
+      end
+      if (sync_err) begin
+        sync_errs_seen++;
+        quiet_after_error = 1'b1;
+        sync_stop_watch = 1'b1;
+        fab_run_after_sync_err = 0;
+      end
+
+      // Drained means no message is left in either crossing
+      if (drained && !drained_seen) begin
+        foreach (tx_queue[i]) begin
+          if (tx_queue[i].data.valid) begin
+            fail($sformatf(
+                 "drained with transmit message %0d still in slot %0d",
+                 tx_queue[i].data.seq,
+                 tx_queue[i].idx
+                 ));
+          end
+        end
+        foreach (rx_queue[i]) begin
+          if (rx_queue[i].data.valid) begin
+            fail($sformatf(
+                 "drained with receive message %0d still in slot %0d",
+                 rx_queue[i].data.seq,
+                 rx_queue[i].idx
+                 ));
+          end
+        end
+        if (xing_run && !fab_hold_r) begin
+          fail("drained before the fabric side saw the hold");
+        end
+      end
+      drained_seen = drained;
+      // Both halves restart at the boundary of a ratio change
+      if (switch_done && xing_run && (last_fab_start_hp != prev_lnk_hp || last_lnk_start_hp + 1 != prev_lnk_hp))
+          begin
+        fail("no restart at the boundary of the ratio change");
+      end
+      if (lnk_start) begin
+        quiet_after_error = 1'b0;
+        last_lnk_start_hp = lnk_hp;
+      end
+      if (quiet_after_error && (tx_rd_en || rx_wr_en)) begin
+        fail("link enable after a sync error before the restart");
+      end
+
+      // Link side stops soon after a fabric reset
+      if (fab_reset_seen && now > fab_reset_time + 3 * tick && !lnk_start &&
+          (tx_rd_en || rx_wr_en)) begin
+        fail("link enable more than 3 link periods after a fabric reset");
+      end
+      if (lnk_start) begin
+        fab_reset_watch = 1'b0;
+        fab_reset_seen  = 1'b0;
+      end
+
+      // A run starts with the receive write at link edge q-1
+      if (lnk_start && (!rx_wr_en || rx_wr_idx != '0 || lnk_k != hp_q[slot] - 1)) begin
+        fail($sformatf("run start at link edge %0d of %0d", lnk_k, hp_q[slot]));
+      end
+
+      // Receive writer
+      if (rx_wr_en) begin
+        rx_queue.push_back('{idx: rx_wr_idx, time_ps: now, data: rx_wr_data});
+        last_lnk_data[rx_wr_idx] = rx_wr_data;
+        last_lnk_time[rx_wr_idx] = now;
+        lnk_written[rx_wr_idx]   = 1'b1;
+      end
+      if (model_clear) begin
+        lnk_seq <= '0;
+      end else if (rx_wr_en && rx_wr_data.valid) begin
+        lnk_seq <= lnk_seq + 1'b1;
+      end
+      lnk_valid_r <= ($urandom_range(3) != 0);
+
+      // Count enables per hyperperiod and check the one two back
+      if (lnk_k == 0) begin
+        count_tx[slot]   = 0;
+        count_rx[slot]   = 0;
+        strict_all[slot] = checking;
+        if (lnk_hp >= 4) begin
+          check_slot = (lnk_hp - 2) % HISTORY;
+          prev_slot  = (lnk_hp - 3) % HISTORY;
+          next_slot  = (lnk_hp - 1) % HISTORY;
+          if (strict_all[prev_slot] && strict_all[check_slot] && strict_all[next_slot] &&
+              fab_all[prev_slot] && fab_all[check_slot] && fab_all[next_slot] &&
+              !hp_slip[prev_slot] && !hp_slip[check_slot] && !hp_slip[next_slot] &&
+              hp_p[prev_slot] == hp_p[check_slot] && hp_p[next_slot] == hp_p[check_slot] &&
+              hp_q[prev_slot] == hp_q[check_slot] && hp_q[next_slot] == hp_q[check_slot]) begin
+            if (count_tx[check_slot] != hp_p[check_slot] ||
+                count_rx[check_slot] != hp_p[check_slot]) begin
+              fail($sformatf(
+                   "%0d transmit and %0d receive enables in %0d link cycles at %0d/%0d",
+                   count_tx[check_slot],
+                   count_rx[check_slot],
+                   hp_q[check_slot],
+                   hp_p[check_slot],
+                   hp_q[check_slot]
+                   ));
+            end
+            hp_checked++;
+          end
+        end
+      end else if (lnk_k >= hp_q[slot]) begin
+        strict_all[slot] = 1'b0;
+      end
+      strict_all[slot] = strict_all[slot] && checking;
+      count_tx[slot] += int'(tx_rd_en);
+      count_rx[slot] += int'(rx_wr_en);
+      prev_lnk_hp = lnk_hp;
+
+    end
+  end
+
+  // Link side: load strobe, active ratio and latency figures
+  always @(negedge lnk_clk) begin : link_status
+    int unsigned slot;
+    slot = lnk_hp % HISTORY;
+    if (lnk_ready && ratio_load && lnk_k != hp_q[slot] - 1) begin
+      fail($sformatf("ratio load in link cycle %0d of %0d", lnk_k, hp_q[slot]));
+    end
+    if (lnk_rst_n && !hp_slip[slot] && (int'(act_p) != hp_p[slot] || int'(act_q) != hp_q[slot]))
+        begin
+      fail($sformatf(
+           "active ratio %0d/%0d while the clock runs %0d/%0d", act_p, act_q, hp_p[slot], hp_q[slot]
+           ));
+    end
+    if (lnk_rst_n && (tx_lat != ((act_p == 1) ? 2'd1 : 2'd2) || rx_lat != tx_lat)) begin
+      fail($sformatf("latency figures %0d and %0d at %0d/%0d", tx_lat, rx_lat, act_p, act_q));
+    end
+  end
+
+  // Fabric side: pairing, start and stream checks
+  always @(posedge fab_clk) begin : fabric_side
+    longint unsigned now;
+    transfer_t due;
+    bit due_found;
+    int unsigned slot;
+
+    // Outputs are defined from the first reset edge of both domains on
+    if (!fab_ready || !lnk_ready) begin
+      fab_ready = fab_ready || !fab_rst_n;
+    end else begin
+      now  = $time;
+      slot = fab_hp % HISTORY;
+
+      // Messages lost in a fault may leave a gap before the first one of the restarted run
+      if (fab_start && rx_resync) begin
+        rx_gap_ok = 1'b1;
+        rx_resync = 1'b0;
+      end
+
+      // Pair each fabric read with the receive write it belongs to
+      while (rx_queue.size() > 0 && rx_queue[0].time_ps + 2 * tick <= now) begin
+        if (checking) begin
+          fail(
+              $sformatf(
+              "receive slot %0d written at %0t was never read", rx_queue[0].idx, rx_queue[0].time_ps
+              ));
+        end
+        void'(rx_queue.pop_front());
+      end
+      due_found = 1'b0;
+      if (rx_queue.size() > 0 && rx_queue[0].time_ps + tick <= now) begin
+        due = rx_queue.pop_front();
+        due_found = 1'b1;
+      end
+      if (checking) begin
+        if (due_found) begin
+          if (!fab_run) begin
+            fail($sformatf("no fabric read for the receive write of slot %0d", due.idx));
+          end else if (fab_idx != due.idx) begin
+            fail($sformatf(
+                 "fabric read of slot %0d paired with a write of slot %0d", fab_idx, due.idx));
+          end else if (!rx_rd_ok) begin
+            fail($sformatf("fabric read of slot %0d not ok", fab_idx));
+          end else if (rx_rd_data != due.data) begin
+            fail($sformatf("receive slot %0d data differs", fab_idx));
+          end else begin
+            rx_pairs++;
+          end
+        end else if (fab_run) begin
+          fail($sformatf("fabric read of slot %0d with no receive write due", fab_idx));
+        end
+      end
+
+      // Never take a stale slot
+      if (fab_run && rx_rd_ok) begin
+        if (!lnk_written[fab_idx] || rx_rd_data != last_lnk_data[fab_idx] ||
+            now - last_lnk_time[fab_idx] >= 4 * tick) begin
+          fail($sformatf("stale receive slot %0d taken", fab_idx));
+        end
+        if (rx_rd_data.valid) begin
+          check_seq(rx_expect, rx_gap_ok, rx_rd_data.seq, "receive");
+          rx_msgs++;
+        end
+      end
+
+      // A run starts at the boundary fabric edge with index zero
+      if (fab_start && (!fab_run || fab_j != 0 || fab_idx != '0)) begin
+        fail($sformatf("fabric start at fabric edge %0d", fab_j));
+      end
+
+      // Note the fabric edge that samples a fabric reset
+      if (fab_reset_watch && !fab_reset_seen && !fab_rst_n) begin
+        fab_reset_time = now;
+        fab_reset_seen = 1'b1;
+      end
+
+      // Fabric half stops soon after a sync error and stays stopped until the restart
+      if (fab_start) begin
+        sync_stop_watch   = 1'b0;
+        last_fab_start_hp = fab_hp;
+      end
+      if (sync_stop_watch && fab_run) begin
+        fab_run_after_sync_err++;
+        if (fab_run_after_sync_err > 3) begin
+          fail("fabric half still running 4 fabric edges after a sync error");
+        end
+      end
+
+      // Fabric half stops soon after a link reset
+      if (link_reset_watch && fab_run) begin
+        fab_run_after_link_reset++;
+        if (fab_run_after_link_reset > 3) begin
+          fail("fabric half still running 4 fabric edges after a link reset");
+        end
+      end
+
+      // Every fabric edge of the hyperperiod ran
+      if (fab_j == 0) begin
+        fab_all[slot] = fab_run;
+      end else begin
+        fab_all[slot] = fab_all[slot] && fab_run;
+      end
+
+      // Transmit writer, which stops offering once it reads the hold
+      if (fab_run) begin
+        tx_queue.push_back('{idx: fab_idx, time_ps: now, data: tx_wr_data});
+        last_fab_data[fab_idx] = tx_wr_data;
+        last_fab_time[fab_idx] = now;
+        fab_written[fab_idx]   = 1'b1;
+      end
+      if (model_clear) begin
+        fab_seq <= '0;
+      end else if (fab_run && tx_wr_data.valid) begin
+        fab_seq <= fab_seq + 1'b1;
+      end
+      if (!fab_rst_n) begin
+        fab_hold_r <= 1'b0;
+        tx_valid_r <= 1'b0;
+      end else begin
+        if (fab_run && rx_rd_ok) begin
+          fab_hold_r <= rx_rd_data.hold;
+        end
+        tx_valid_r <= ($urandom_range(
+            3
+        ) != 0) && !((fab_run && rx_rd_ok) ? rx_rd_data.hold : fab_hold_r);
+      end
+
+    end
+  end
+
+  // Wait for hyperperiods
+  task automatic wait_hp(input int unsigned count);
+    int unsigned target;
+    target = hp_no + count;
+    while (hp_no < target) begin
+      @(posedge lnk_clk);
+    end
+  endtask
+
+  // Wait for a signal with a time-out in link cycles
+  task automatic wait_link_for(ref logic signal, input int unsigned limit, input string what,
+                               output int unsigned cycles);
+    cycles = 0;
+    while (!signal && cycles < limit) begin
+      @(posedge lnk_clk);
+      cycles++;
+    end
+    if (!signal) begin
+      fail($sformatf("time-out after %0d link cycles waiting for %s", limit, what));
+    end
+  endtask
+
+  // Reset both domains, set the clock ratio and clear the traffic models
+  task automatic restart_all(input int unsigned p, input int unsigned q,
+                             input longint unsigned new_tick);
+    int unsigned cycles;
+    checking = 1'b0;
+    @(posedge lnk_clk);
+    lnk_rst_n <= 1'b0;
+    hold <= 1'b0;
+    switch_req <= 1'b0;
+    pend_valid <= 1'b0;
+    @(posedge fab_clk);
+    fab_rst_n <= 1'b0;
+    wait_hp(2);
+    cur_p = p;
+    cur_q = q;
+    tick  = new_tick;
+    wait_hp(2);
+
+    // Clear the models while nothing runs
+    model_clear = 1'b1;
+    @(posedge lnk_clk);
+    @(posedge fab_clk);
+    @(posedge lnk_clk);
+    model_clear = 1'b0;
+    tx_queue.delete();
+    rx_queue.delete();
+    tx_expect = '0;
+    rx_expect = '0;
+    quiet_after_error = 1'b0;
+    fab_reset_watch = 1'b0;
+    fab_reset_seen = 1'b0;
+    link_reset_watch = 1'b0;
+    tx_resync = 1'b0;
+    rx_resync = 1'b0;
+    tx_gap_ok = 1'b0;
+    rx_gap_ok = 1'b0;
+    checking = 1'b1;
+
+    // Release the resets at arbitrary phases of the hyperperiod
+    repeat ($urandom_range(q + 1)) @(posedge lnk_clk);
+    lnk_rst_n <= 1'b1;
+    repeat ($urandom_range(p + 2)) @(posedge fab_clk);
+    fab_rst_n <= 1'b1;
+    wait_link_for(xing_run, 8 * Q_MAX, "the first run", cycles);
+  endtask
+
+  // Leave strict checking until the crossings have run clean again
+  task automatic settle_after_fault(input string what);
+    int unsigned cycles;
+    cycles = 0;
+    while (xing_run && cycles < 8 * Q_MAX) begin
+      @(posedge lnk_clk);
+      cycles++;
+    end
+    if (xing_run) begin
+      fail($sformatf("%s: crossings never stopped", what));
+    end
+    wait_link_for(locked, 8 * Q_MAX, {what, ": relock"}, cycles);
+    wait_link_for(xing_run, 8 * Q_MAX, {what, ": restart"}, cycles);
+    wait_hp(3);
+    repeat (2 * Q_MAX) @(posedge lnk_clk);
+    checking = 1'b1;
+  endtask
+
+  // Greatest common divisor
+  function automatic int unsigned gcd(input int unsigned a, input int unsigned b);
+    int unsigned x;
+    int unsigned y;
+    int unsigned r;
+    x = a;
+    y = b;
+    while (y != 0) begin
+      r = x % y;
+      x = y;
+      y = r;
+    end
+    return x;
+  endfunction
+
+  // Run at every valid ratio from reset
+  task automatic test_sweep();
+    int unsigned ratios;
+    int unsigned first_hp;
+    ratios   = 0;
+    first_hp = hp_checked;
+    $display("sweep: every ratio p/q with q <= %0d, 4p >= q, in lowest terms", Q_MAX);
+    for (int unsigned q = 1; q <= Q_MAX; q++) begin
+      int unsigned at_q;
+      at_q = 0;
+      for (int unsigned p = (q + 3) / 4; p <= q; p++) begin
+        int unsigned hp_before;
+        longint unsigned tx_before;
+        longint unsigned rx_before;
+        if (gcd(p, q) != 1) begin
+          continue;
+        end
+        hp_before = hp_checked;
+        tx_before = tx_msgs;
+        rx_before = rx_msgs;
+        restart_all(p, q, 2 * p);
+        wait_hp((q < 4) ? 40 : 12);
+        if (hp_checked - hp_before < 6 || tx_msgs == tx_before || rx_msgs == rx_before) begin
+          fail($sformatf(
+               "ratio %0d/%0d ran too little: %0d hyperperiods, %0d and %0d messages",
+               p,
+               q,
+               hp_checked - hp_before,
+               tx_msgs - tx_before,
+               rx_msgs - rx_before
+               ));
+        end
+        ratios++;
+        at_q++;
+      end
+      $display("sweep: q = %0d done, %0d ratios, errors so far %0d", q, at_q, errors);
+    end
+    $display("sweep: %0d ratios, %0d hyperperiods counted", ratios, hp_checked - first_hp);
+  endtask
+
+  // Lock on a sync pulse that arrives in the middle of a hyperperiod
+  task automatic test_mid_sync();
+    int unsigned cycles;
+    int unsigned release_k;
+    $display("mid sync: link reset released at link edge 17 of 31 at 8/31");
+    restart_all(8, 31, 16);
+    checking  = 1'b0;
+    tx_resync = 1'b1;
+    rx_resync = 1'b1;
+    @(posedge lnk_clk);
+    lnk_rst_n <= 1'b0;
+    wait_hp(2);
+    checking = 1'b1;
+    while (lnk_k != 17) begin
+      @(posedge lnk_clk);
+    end
+    lnk_rst_n <= 1'b1;
+    release_k = lnk_k;
+    // The lock flop is set at edge 1 and seen here one edge later
+    wait_link_for(locked, 2 * Q_MAX, "lock", cycles);
+    if (lnk_k != 2) begin
+      fail($sformatf("locked at link edge %0d instead of 1", lnk_k - 1));
+    end
+    wait_link_for(lnk_start, 4 * Q_MAX, "the first receive write", cycles);
+    $display("mid sync: released at edge %0d, locked at edge 1, first write at edge %0d",
+             release_k, lnk_k);
+    wait_hp(6);
+  endtask
+
+  // Sync pulse in the wrong link cycle, with no phase change
+  task automatic test_sync_spurious();
+    int unsigned errs_before;
+    $display("sync error: extra sync pulse in link cycle 4 at 7/8");
+    restart_all(7, 8, 14);
+    wait_hp(4);
+    errs_before = sync_errs_seen;
+    checking = 1'b0;
+    tx_resync = 1'b1;
+    rx_resync = 1'b1;
+    spurious_hp = hp_no + 2;
+    spurious_k = 4;
+    wait_hp(3);
+    if (sync_errs_seen != errs_before + 1) begin
+      fail($sformatf("%0d sync errors reported for one bad pulse", sync_errs_seen - errs_before));
+    end
+    settle_after_fault("sync error");
+    wait_hp(6);
+    $display("sync error: relocked and running, %0d messages lost so far", lost_msgs);
+  endtask
+
+  // One sync pulse missing, with no phase change
+  task automatic test_sync_missing();
+    int unsigned errs_before;
+    $display("sync error: one sync pulse missing at 5/7");
+    restart_all(5, 7, 10);
+    wait_hp(4);
+    errs_before = sync_errs_seen;
+    checking = 1'b0;
+    tx_resync = 1'b1;
+    rx_resync = 1'b1;
+    missing_hp = hp_no + 2;
+    wait_hp(4);
+    if (sync_errs_seen != errs_before + 1) begin
+      fail($sformatf("%0d sync errors reported for one missing pulse", sync_errs_seen - errs_before
+           ));
+    end
+    settle_after_fault("missing sync");
+    wait_hp(6);
+    $display("sync error: relocked after the missing pulse, %0d messages lost so far", lost_msgs);
+  endtask
+
+  // PLL phase slip: the sync pulse and every fabric edge arrive 1T late
+  task automatic test_sync_slip();
+    int unsigned errs_before;
+    $display("sync error: phase slip of one link period at 3/4");
+    restart_all(3, 4, 6);
+    wait_hp(4);
+    errs_before = sync_errs_seen;
+    checking = 1'b0;
+    tx_resync = 1'b1;
+    rx_resync = 1'b1;
+    slip_hp = hp_no + 2;
+    wait_hp(4);
+    if (sync_errs_seen != errs_before + 1) begin
+      fail($sformatf("%0d sync errors reported for one slip", sync_errs_seen - errs_before));
+    end
+    settle_after_fault("slip");
+    wait_hp(8);
+    $display("sync error: relocked after the slip, %0d messages lost so far", lost_msgs);
+  endtask
+
+  // Ratio changes under traffic through hold, drain and switch
+  task automatic test_switch();
+    int unsigned plan_p[8] = '{7, 1, 31, 8, 3, 5, 1, 7};
+    int unsigned plan_q[8] = '{8, 4, 32, 31, 4, 7, 1, 8};
+    int unsigned cycles;
+    int unsigned stall;
+    longint unsigned lost_before;
+    $display("ratio change: 1/1 then 7/8, 1/4, 31/32, 8/31, 3/4, 5/7, 1/1, 7/8 under traffic");
+    restart_all(1, 1, 2 * 7 * 31 * 8 * 3 * 5);
+    wait_hp(40);
+    lost_before = lost_msgs;
+    for (int i = 0; i < 8; i++) begin
+      @(posedge lnk_clk);
+      pend_valid <= 1'b1;
+      pend_p <= RATIO_BITS'(plan_p[i]);
+      pend_q <= RATIO_BITS'(plan_q[i]);
+      hold <= 1'b1;
+      stall = 0;
+      @(posedge lnk_clk);
+      wait_link_for(drained, 4 * Q_MAX, "drained", cycles);
+      stall += cycles + 1;
+      switch_req <= 1'b1;
+      @(posedge lnk_clk);
+      wait_link_for(switch_done, 4 * Q_MAX, "switch done", cycles);
+      stall += cycles + 1;
+      switch_req <= 1'b0;
+      pend_valid <= 1'b0;
+      hold <= 1'b0;
+      if (stall > stall_max) begin
+        stall_max = stall;
+      end
+      if (stall > STALL_LIMIT) begin
+        fail($sformatf("hold to switch done took %0d link cycles", stall));
+      end
+      wait_hp(3);
+      if (cur_p != plan_p[i] || cur_q != plan_q[i]) begin
+        fail($sformatf(
+             "clock runs %0d/%0d after a change to %0d/%0d", cur_p, cur_q, plan_p[i], plan_q[i]));
+      end
+      wait_hp((cur_q < 4) ? 40 : 8);
+      $display("ratio change: now %0d/%0d, hold to switch done %0d link cycles", cur_p, cur_q,
+               stall);
+    end
+    if (lost_msgs != lost_before) begin
+      fail($sformatf("%0d messages lost across ratio changes", lost_msgs - lost_before));
+    end
+  endtask
+
+  // Ratio change while the fabric domain is held in reset
+  task automatic test_switch_in_fabric_reset();
+    int unsigned cycles;
+    $display("ratio change: 7/8 to 3/4 while the fabric domain is in reset");
+    restart_all(7, 8, 2 * 7 * 3);
+    wait_hp(4);
+    checking  = 1'b0;
+    tx_resync = 1'b1;
+    rx_resync = 1'b1;
+    @(posedge fab_clk);
+    fab_rst_n <= 1'b0;
+    wait_hp(2);
+    @(posedge lnk_clk);
+    pend_valid <= 1'b1;
+    pend_p <= RATIO_BITS'(3);
+    pend_q <= RATIO_BITS'(4);
+    hold <= 1'b1;
+    @(posedge lnk_clk);
+    wait_link_for(drained, 4 * Q_MAX, "drained", cycles);
+    switch_req <= 1'b1;
+    @(posedge lnk_clk);
+    wait_link_for(switch_done, 4 * Q_MAX, "switch done", cycles);
+    switch_req <= 1'b0;
+    pend_valid <= 1'b0;
+    hold <= 1'b0;
+    wait_hp(2);
+    if (xing_run) begin
+      fail("crossings ran while the fabric domain was in reset");
+    end
+    @(posedge fab_clk);
+    fab_rst_n <= 1'b1;
+    settle_after_fault("ratio change in fabric reset");
+    if (cur_p != 3 || cur_q != 4) begin
+      fail($sformatf("clock runs %0d/%0d after a change to 3/4", cur_p, cur_q));
+    end
+    wait_hp(8);
+    $display("ratio change: running at %0d/%0d after the fabric reset", cur_p, cur_q);
+  endtask
+
+  // Link-domain reset alone in mid-traffic
+  task automatic test_link_reset(input int unsigned p, input int unsigned q);
+    $display("link reset: five resets in mid-traffic at %0d/%0d", p, q);
+    restart_all(p, q, 2 * p);
+    for (int i = 0; i < 5; i++) begin
+      wait_hp(3);
+      repeat ($urandom_range(q)) @(posedge lnk_clk);
+      checking = 1'b0;
+      fab_run_after_link_reset = 0;
+      link_reset_watch = 1'b1;
+      tx_resync = 1'b1;
+      rx_resync = 1'b1;
+      lnk_rst_n <= 1'b0;
+      repeat (1 + $urandom_range(20)) @(posedge lnk_clk);
+      lnk_rst_n <= 1'b1;
+      @(posedge lnk_clk);
+      link_reset_watch = 1'b0;
+      settle_after_fault("link reset");
+      wait_hp(4);
+    end
+    $display("link reset: done, %0d messages lost so far", lost_msgs);
+  endtask
+
+  // Fabric-domain reset alone in mid-traffic
+  task automatic test_fabric_reset(input int unsigned p, input int unsigned q);
+    $display("fabric reset: five resets in mid-traffic at %0d/%0d", p, q);
+    restart_all(p, q, 2 * p);
+    for (int i = 0; i < 5; i++) begin
+      wait_hp(3);
+      repeat ($urandom_range(p)) @(posedge fab_clk);
+      checking = 1'b0;
+      fab_rst_n <= 1'b0;
+      fab_reset_watch = 1'b1;
+      tx_resync = 1'b1;
+      rx_resync = 1'b1;
+      repeat (1 + $urandom_range(10)) @(posedge fab_clk);
+      fab_rst_n <= 1'b1;
+      settle_after_fault("fabric reset");
+      wait_hp(4);
+    end
+    $display("fabric reset: done, %0d messages lost so far", lost_msgs);
+  endtask
+
+  // Fabric reset in the last cycle before a scheduled start, after a run cut short in its
+  // first lap
+  task automatic test_first_lap_probe();
+    int unsigned cycles;
+    $display("first-lap probe: fabric reset just before a start at 1/1");
+    restart_all(1, 1, 2);
+    wait_hp(40);
+
+    // Cut a run short in its first lap
+    checking  = 1'b0;
+    tx_resync = 1'b1;
+    rx_resync = 1'b1;
+    @(posedge fab_clk);
+    fab_rst_n <= 1'b0;
+    @(posedge fab_clk);
+    fab_rst_n <= 1'b1;
+    wait_link_for(lnk_start, 8 * Q_MAX, "restart", cycles);
+    @(posedge fab_start);
+    @(posedge fab_clk);
+    @(posedge fab_clk);
+    fab_rst_n <= 1'b0;
+    @(posedge fab_clk);
+    fab_rst_n <= 1'b1;
+
+    // Reset the fabric again as soon as the next start is planned
+    @(posedge lnk_start);
+    fab_rst_n = 1'b0;
+    @(posedge fab_clk);
+    @(posedge fab_clk);
+    fab_rst_n <= 1'b1;
+    settle_after_fault("first-lap probe");
+    wait_hp(40);
+  endtask
+
+  // Link reset at the first fabric edge of a run, after a run cut short in its first lap
+  task automatic test_link_first_lap_probe();
+    int unsigned cycles;
+    int unsigned errors_before;
+    errors_before = errors;
+    $display("first-lap probe: link reset at the first fabric edge of a run at 1/1");
+    restart_all(1, 1, 2);
+    wait_hp(40);
+
+    // Cut a run short in its first lap
+    checking  = 1'b0;
+    tx_resync = 1'b1;
+    rx_resync = 1'b1;
+    @(posedge fab_clk);
+    fab_rst_n <= 1'b0;
+    @(posedge fab_clk);
+    fab_rst_n <= 1'b1;
+    wait_link_for(lnk_start, 8 * Q_MAX, "restart", cycles);
+    @(posedge fab_start);
+    @(posedge fab_clk);
+    @(posedge fab_clk);
+    fab_rst_n <= 1'b0;
+    @(posedge fab_clk);
+    fab_rst_n <= 1'b1;
+
+    // Reset the link domain right after the boundary of the next run
+    @(posedge fab_start);
+    @(posedge lnk_clk);
+    lnk_rst_n <= 1'b0;
+    @(posedge lnk_clk);
+    @(posedge lnk_clk);
+    lnk_rst_n <= 1'b1;
+    settle_after_fault("first-lap probe");
+    wait_hp(40);
+    $display("first-lap probe: link reset case, %0d errors", errors - errors_before);
+  endtask
+
+  initial begin : main
+    int unsigned seed;
+    if (!$value$plusargs("seed=%d", seed)) begin
+      seed = 1;
+    end
+    void'($urandom(seed));
+    $display("tb_rseq_xing: seed %0d", seed);
+
+    if ($test$plusargs("first_lap_probe")) begin
+      test_first_lap_probe();
+      $display("first-lap probe: fabric reset case, %0d errors", errors);
+      test_link_first_lap_probe();
+      $display("first-lap probe: %0d errors", errors);
+      if (errors != 0) begin
+        $display("FAIL: tb_rseq_xing first-lap probe, %0d errors", errors);
+        $fatal(1);
+      end
+      $display("PASS: tb_rseq_xing first-lap probe");
+      $finish;
+    end
+
+    test_sweep();
+    test_mid_sync();
+    test_sync_spurious();
+    test_sync_missing();
+    test_sync_slip();
+    test_switch();
+    test_switch_in_fabric_reset();
+    test_link_reset(7, 8);
+    test_link_reset(1, 4);
+    test_fabric_reset(7, 8);
+    test_fabric_reset(1, 4);
+    test_fabric_reset(1, 1);
+
+    $display("results: %0d hyperperiods counted, %0d transmit and %0d receive pairs checked",
+             hp_checked, tx_pairs, rx_pairs);
+    $display("results: %0d transmit and %0d receive messages, %0d lost around faults", tx_msgs,
+             rx_msgs, lost_msgs);
+    $display("results: longest hold to switch done %0d link cycles (limit %0d)", stall_max,
+             STALL_LIMIT);
+    if (errors != 0) begin
+      $display("FAIL: tb_rseq_xing, %0d errors", errors);
+      $fatal(1);
+    end
+    $display("PASS: tb_rseq_xing");
+    $finish;
+  end
+
+endmodule
