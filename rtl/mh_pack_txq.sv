@@ -1,0 +1,345 @@
+// Packer transmit queue
+
+module mh_pack_txq
+  import mh_pkg::*;
+#(
+    localparam int unsigned COUNT_BITS = $clog2(FLIT_SLOTS + 1)
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Message read from the transmit crossing
+    input logic    i_wr_en,
+    input mh_msg_t i_wr_msg,
+
+    // Transmit-queue credit
+    input  logic                  i_xing_start,
+    output logic [LCRED_BITS-1:0] o_cred_total,
+
+    // Body build, hand-over and clean-up
+    input  logic                  i_build,
+    input  logic [COUNT_BITS-1:0] i_build_beats,
+    input  logic                  i_take,
+    input  logic                  i_clean,
+    output logic                  o_lost_msg,
+
+    // Next beats at the build pointer
+    output logic      [COUNT_BITS-1:0]                 o_head_beats,
+    output logic      [FLIT_SLOTS-1:0][ BEAT_BITS-1:0] o_head_data,
+    output logic      [FLIT_SLOTS-1:0][CLASS_BITS-1:0] o_head_class,
+    output mh_scode_e [FLIT_SLOTS-1:0]                 o_head_scode,
+    output logic      [FLIT_SLOTS-1:0]                 o_head_sop,
+    output logic      [FLIT_SLOTS-1:0]                 o_head_eop
+);
+
+  localparam int unsigned BANKS = 8;
+  localparam int unsigned ROWS = TXQ_BEATS / BANKS;
+  localparam int unsigned BANK_BITS = $clog2(BANKS);
+  localparam int unsigned ROW_BITS = $clog2(ROWS);
+  localparam int unsigned ADDR_BITS = BANK_BITS + ROW_BITS;
+  localparam int unsigned PTR_BITS = ADDR_BITS + 1;
+  localparam int unsigned MESSAGE_BITS = $clog2(TXQ_CREDITS + 1);
+  localparam int unsigned TAIL_BEATS = MSG_BEATS - 1;
+
+  localparam int unsigned VIEW = 2 * FLIT_SLOTS;
+  localparam int unsigned VIEW_BITS = $clog2(VIEW);
+
+  typedef struct packed {
+    logic [CLASS_BITS-1:0] msg_class;
+    mh_scode_e             scode;
+    logic                  sop;
+    logic                  eop;
+  } flags_t;
+
+  typedef struct packed {
+    logic [BEAT_BITS-1:0] data;
+    flags_t               flags;
+  } beat_t;
+
+  // Beat storage is not reset because every beat is written before it is read
+  beat_t store_r[BANKS][ROWS];
+
+  // Write, build and take pointers
+  logic [PTR_BITS-1:0] wr_ptr_r;
+  logic [PTR_BITS-1:0] wr_ptr_nxt;
+  logic [PTR_BITS-1:0] build_ptr_r;
+  logic [PTR_BITS-1:0] build_ptr_nxt;
+  logic [PTR_BITS-1:0] take_ptr_r;
+  logic [PTR_BITS-1:0] take_ptr_nxt;
+  logic [PTR_BITS-1:0] unbuilt_r;
+  logic [PTR_BITS-1:0] unbuilt_nxt;
+  logic [MESSAGE_BITS-1:0] messages_r;
+  logic [MESSAGE_BITS-1:0] messages_nxt;
+  logic [COUNT_BITS-1:0] built_ends_r;
+  logic [COUNT_BITS-1:0] built_ends_nxt;
+  logic [COUNT_BITS-1:0] build_ends;
+  logic [COUNT_BITS-1:0] freed;
+  logic [LCRED_BITS-1:0] cred_total_r;
+  logic [LCRED_BITS-1:0] cred_total_nxt;
+  logic lost_r;
+
+  // Bank write lanes
+  logic [BANK_BITS-1:0] wr_bank;
+  logic [BANK_BITS-1:0] wr_offset[BANKS];
+  logic [BANKS-1:0] wr_bank_en;
+  logic [ROW_BITS-1:0] wr_row[BANKS];
+  beat_t wr_beat[BANKS];
+  mh_scode_e wr_scode;
+
+  // Head read lanes
+  logic [BANK_BITS-1:0] build_bank;
+  logic [ROW_BITS-1:0] rd_row[BANKS];
+  beat_t bank_out[BANKS];
+  flags_t bank_next[BANKS];
+
+  // Flag window at the build pointer
+  flags_t window_r[FLIT_SLOTS];
+  flags_t window_nxt[FLIT_SLOTS];
+  flags_t view[VIEW];
+  logic reload_r;
+  logic [COUNT_BITS-1:0] shift;
+
+  // Clean-up tail
+  logic [PTR_BITS-1:0] tail_ptr;
+  beat_t tail[TAIL_BEATS];
+  logic tail_pending;
+  logic [PTR_BITS-1:0] tail_skip;
+
+  // Flags of the beats written at this edge, by offset in the message
+  function automatic flags_t written_flags(input logic [PTR_BITS-1:0] offset);
+    flags_t flags;
+    flags.msg_class = i_wr_msg.data[0][CLASS_BITS-1:0];
+    flags.scode = wr_scode;
+    flags.sop = (offset == '0);
+    flags.eop = (offset == PTR_BITS'(i_wr_msg.len));
+    return flags;
+  endfunction
+
+  // Spread the message over the banks from the write pointer
+  assign wr_bank = wr_ptr_r[BANK_BITS-1:0];
+
+  always_comb begin
+    if (i_wr_msg.nul) begin
+      wr_scode = SCODE_NULL;
+    end else if (i_wr_msg.last) begin
+      wr_scode = SCODE_LAST;
+    end else begin
+      wr_scode = SCODE_OPEN;
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) begin
+      wr_offset[b] = BANK_BITS'(b) - wr_bank;
+      wr_bank_en[b] = i_wr_en && (wr_offset[b] <= BANK_BITS'(i_wr_msg.len));
+      wr_row[b] = wr_ptr_r[ADDR_BITS-1:BANK_BITS] + ROW_BITS'(BANK_BITS'(b) < wr_bank);
+      wr_beat[b].data = i_wr_msg.data[wr_offset[b][LEN_BITS-1:0]];
+      wr_beat[b].flags = written_flags(PTR_BITS'(wr_offset[b]));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int b = 0; b < BANKS; b++) begin
+      if (wr_bank_en[b]) begin
+        store_r[b][wr_row[b]] <= wr_beat[b];
+      end
+    end
+  end
+
+  // Select each bank's row, then rotate the banks into head order
+  assign build_bank = build_ptr_r[BANK_BITS-1:0];
+
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) begin
+      rd_row[b] = build_ptr_r[ADDR_BITS-1:BANK_BITS] + ROW_BITS'(BANK_BITS'(b) < build_bank);
+      bank_out[b] = store_r[b][rd_row[b]];
+      bank_next[b] = store_r[b][rd_row[b]+1'b1].flags;
+    end
+    for (int i = 0; i < FLIT_SLOTS; i++) begin
+      o_head_data[i] = bank_out[build_bank+BANK_BITS'(i)].data;
+    end
+  end
+
+  // Keep the flags of the next seven beats in registers so that the arbiter starts from
+  // flops. The next window is picked from fourteen beats by the count built, with the beats
+  // written at this edge bypassed in.
+  always_comb begin
+    logic [PTR_BITS-1:0] offset;
+    for (int k = 0; k < VIEW; k++) begin
+      if (k < FLIT_SLOTS && !reload_r) begin
+        view[k] = window_r[k];
+      end else if (k < BANKS) begin
+        view[k] = bank_out[build_bank+BANK_BITS'(k)].flags;
+      end else begin
+        view[k] = bank_next[build_bank+BANK_BITS'(k)];
+      end
+      offset = PTR_BITS'(k) - unbuilt_r;
+      if (i_wr_en && PTR_BITS'(k) >= unbuilt_r && offset <= PTR_BITS'(i_wr_msg.len)) begin
+        view[k] = written_flags(offset);
+      end
+    end
+
+    shift = i_build ? i_build_beats : '0;
+    for (int i = 0; i < FLIT_SLOTS; i++) begin
+      window_nxt[i] = '0;
+      for (int k = 0; k < VIEW; k++) begin
+        if (VIEW_BITS'(i) + VIEW_BITS'(shift) == VIEW_BITS'(k)) begin
+          window_nxt[i] = view[k];
+        end
+      end
+    end
+  end
+
+  // Window flags are not reset because a reload follows reset and every clean-up
+  always_ff @(posedge i_clk) begin
+    for (int i = 0; i < FLIT_SLOTS; i++) begin
+      window_r[i] <= window_nxt[i];
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < FLIT_SLOTS; i++) begin
+      o_head_class[i] = window_r[i].msg_class;
+      o_head_scode[i] = window_r[i].scode;
+      o_head_sop[i]   = window_r[i].sop;
+      o_head_eop[i]   = window_r[i].eop;
+    end
+  end
+
+  // Offer nothing while the window reloads, which costs nothing after a clean-up
+  // because remote credits are zero then
+  assign o_head_beats = reload_r ? '0 : (unbuilt_r > PTR_BITS'(FLIT_SLOTS)) ?
+      COUNT_BITS'(FLIT_SLOTS) : unbuilt_r[COUNT_BITS-1:0];
+
+  // Count message ends going into the new body
+  always_comb begin
+    build_ends = '0;
+    for (int i = 0; i < FLIT_SLOTS; i++) begin
+      if (COUNT_BITS'(i) < i_build_beats && window_r[i].eop) begin
+        build_ends = build_ends + 1'b1;
+      end
+    end
+  end
+
+  // Find the unsent tail of a message already started on the link
+  assign tail_ptr = i_take ? build_ptr_r : take_ptr_r;
+
+  always_comb begin
+    logic [ADDR_BITS-1:0] addr;
+    for (int i = 0; i < TAIL_BEATS; i++) begin
+      addr = tail_ptr[ADDR_BITS-1:0] + ADDR_BITS'(i);
+      tail[i] = store_r[addr[BANK_BITS-1:0]][addr[ADDR_BITS-1:BANK_BITS]];
+    end
+  end
+
+  assign tail_pending = (wr_ptr_r != tail_ptr) && !tail[0].flags.sop;
+
+  always_comb begin
+    tail_skip = '0;
+    if (tail_pending) begin
+      for (int i = TAIL_BEATS - 1; i >= 0; i--) begin
+        if (tail[i].flags.eop) begin
+          tail_skip = PTR_BITS'(i + 1);
+        end
+      end
+    end
+  end
+
+  // Advance the pointers
+  always_comb begin
+    wr_ptr_nxt = wr_ptr_r;
+    if (i_wr_en) begin
+      wr_ptr_nxt = wr_ptr_r + PTR_BITS'(i_wr_msg.len) + 1'b1;
+    end
+
+    if (i_clean) begin
+      take_ptr_nxt   = tail_ptr + tail_skip;
+      build_ptr_nxt  = tail_ptr + tail_skip;
+      built_ends_nxt = '0;
+    end else begin
+      take_ptr_nxt   = i_take ? build_ptr_r : take_ptr_r;
+      build_ptr_nxt  = build_ptr_r;
+      built_ends_nxt = i_take ? '0 : built_ends_r;
+      if (i_build) begin
+        build_ptr_nxt  = build_ptr_r + PTR_BITS'(i_build_beats);
+        built_ends_nxt = build_ends;
+      end
+    end
+
+    unbuilt_nxt = wr_ptr_nxt - build_ptr_nxt;
+  end
+
+  // Count messages and the credit total
+  assign freed = (i_take ? built_ends_r : '0) + COUNT_BITS'(i_clean && tail_pending);
+
+  always_comb begin
+    messages_nxt = messages_r + MESSAGE_BITS'(i_wr_en) - MESSAGE_BITS'(freed);
+    if (i_xing_start) begin
+      cred_total_nxt = LCRED_BITS'(TXQ_CREDITS) - messages_nxt;
+    end else begin
+      cred_total_nxt = cred_total_r + LCRED_BITS'(freed);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_ptr_r <= '0;
+      build_ptr_r <= '0;
+      take_ptr_r <= '0;
+      unbuilt_r <= '0;
+      messages_r <= '0;
+      built_ends_r <= '0;
+      cred_total_r <= LCRED_BITS'(TXQ_CREDITS);
+      lost_r <= 1'b0;
+      reload_r <= 1'b1;
+    end else begin
+      wr_ptr_r <= wr_ptr_nxt;
+      build_ptr_r <= build_ptr_nxt;
+      take_ptr_r <= take_ptr_nxt;
+      unbuilt_r <= unbuilt_nxt;
+      messages_r <= messages_nxt;
+      built_ends_r <= built_ends_nxt;
+      cred_total_r <= cred_total_nxt;
+      lost_r <= i_clean && tail_pending;
+      reload_r <= i_clean;
+    end
+  end
+
+  // Drive the total after this edge, so that the slot written with the run start already
+  // carries the rebased value that the fabric side counts from
+  assign o_cred_total = cred_total_nxt;
+  assign o_lost_msg   = lost_r;
+
+`ifndef SYNTHESIS
+  // Queue bounds
+  a_beats_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (wr_ptr_r - take_ptr_r) <= PTR_BITS'(TXQ_BEATS));
+  a_msgs_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      messages_r <= MESSAGE_BITS'(TXQ_CREDITS));
+  a_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_wr_en |-> (messages_r - MESSAGE_BITS'(freed)) < MESSAGE_BITS'(TXQ_CREDITS));
+  a_build_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (build_ptr_r - take_ptr_r) <= (wr_ptr_r - take_ptr_r));
+  a_unbuilt_match :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) unbuilt_r == (wr_ptr_r - build_ptr_r));
+
+  // No underflow
+  a_build_underflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_build |-> i_build_beats <= o_head_beats);
+  a_take_underflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_take |-> MESSAGE_BITS'(built_ends_r) <= messages_r);
+
+  // Started tail lies within one message
+  a_tail_found :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_clean && tail_pending) |-> (tail_skip != '0 &&
+      (wr_ptr_r - tail_ptr) >= tail_skip));
+`endif
+
+endmodule
