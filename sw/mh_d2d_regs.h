@@ -1,0 +1,146 @@
+/* Moosehead-D2D register map */
+
+#ifndef MH_D2D_REGS_H
+#define MH_D2D_REGS_H
+
+/* Byte offsets */
+#define MH_REG_ID              0x000u
+#define MH_REG_CTRL            0x004u
+#define MH_REG_STATUS          0x008u
+#define MH_REG_WEIGHTS         0x00Cu
+#define MH_REG_LL_CLASS        0x010u
+#define MH_REG_REPLAY_TIMEOUT  0x014u
+#define MH_REG_REPLAY_LIMIT    0x018u
+#define MH_REG_RATIO_SHADOW    0x020u
+#define MH_REG_RATIO_APPLY     0x024u
+#define MH_REG_RATIO_PENDING   0x028u
+#define MH_REG_RATIO_ACTIVE    0x02Cu
+#define MH_REG_RATIO_ERR       0x030u
+#define MH_REG_XING_LAT        0x034u
+#define MH_REG_REM_CRED        0x038u
+#define MH_REG_IRQ_STATUS      0x040u
+#define MH_REG_IRQ_ENABLE      0x044u
+#define MH_REG_ERR_STATUS      0x048u
+
+/* Event counters, 32 bits, saturating */
+#define MH_REG_CNT_CRC_ERR       0x100u
+#define MH_REG_CNT_NAK_SENT      0x104u
+#define MH_REG_CNT_NAK_RCVD      0x108u
+#define MH_REG_CNT_REPLAY        0x10Cu
+#define MH_REG_CNT_REPLAYED_FLIT 0x110u
+#define MH_REG_CNT_TIMEOUT       0x114u
+#define MH_REG_CNT_RETRAIN       0x118u
+#define MH_REG_CNT_SYNC_ERR      0x11Cu
+#define MH_REG_CNT_PROTO_ERR     0x120u
+#define MH_REG_CNT_NULL_DROP     0x124u
+#define MH_REG_CNT_LOST_FLITS    0x128u
+#define MH_REG_CNT_LOST_MSG_MSG  0x12Cu
+#define MH_REG_CNT_LOST_MSG_STR  0x130u
+#define MH_REG_CNT_REPLAY_LIMIT  0x134u
+#define MH_REG_CNT_FIRST         MH_REG_CNT_CRC_ERR
+#define MH_REG_CNT_LAST          MH_REG_CNT_REPLAY_LIMIT
+
+/* ID */
+#define MH_ID_VALUE 0x4D480100u
+
+/* CTRL */
+#define MH_CTRL_LINK_EN_SHIFT 0u
+#define MH_CTRL_LINK_EN_MASK  0x00000001u
+#define MH_CTRL_RETRAIN_SHIFT 1u
+#define MH_CTRL_RETRAIN_MASK  0x00000002u
+#define MH_CTRL_CH_EN_SHIFT   4u
+#define MH_CTRL_CH_EN_MASK    0x00000030u
+#define MH_CTRL_LL_EN_SHIFT   8u
+#define MH_CTRL_LL_EN_MASK    0x00000100u
+#define MH_CTRL_RESET         0x00000031u
+
+/* STATUS */
+#define MH_STATUS_LINK_STATE_SHIFT 0u
+#define MH_STATUS_LINK_STATE_MASK  0x00000007u
+#define MH_STATUS_PHY_UP_SHIFT     4u
+#define MH_STATUS_PHY_UP_MASK      0x00000010u
+#define MH_STATUS_LOCKED_SHIFT     5u
+#define MH_STATUS_LOCKED_MASK      0x00000020u
+#define MH_STATUS_XING_RUN_SHIFT   6u
+#define MH_STATUS_XING_RUN_MASK    0x00000040u
+#define MH_STATUS_RATIO_PEND_SHIFT 7u
+#define MH_STATUS_RATIO_PEND_MASK  0x00000080u
+
+/* Link states in STATUS.LINK_STATE */
+#define MH_LINK_DOWN    0u
+#define MH_LINK_WAIT_UP 1u
+#define MH_LINK_INIT    2u
+#define MH_LINK_CLEANED 3u
+#define MH_LINK_ACTIVE  4u
+#define MH_LINK_RETRAIN 5u
+
+/* WEIGHTS */
+#define MH_WEIGHTS_MSG_SHIFT 0u
+#define MH_WEIGHTS_MSG_MASK  0x0000000Fu
+#define MH_WEIGHTS_STR_SHIFT 4u
+#define MH_WEIGHTS_STR_MASK  0x000000F0u
+#define MH_WEIGHTS_RESET     0x00000011u
+
+/* LL_CLASS */
+#define MH_LL_CLASS_SHIFT 0u
+#define MH_LL_CLASS_MASK  0x00000007u
+#define MH_LL_CLASS_RESET 0x00000000u
+
+/* REPLAY_TIMEOUT and REPLAY_LIMIT, in link cycles and replays */
+#define MH_REPLAY_TIMEOUT_MASK  0x0000FFFFu
+#define MH_REPLAY_TIMEOUT_RESET 0x00000100u
+#define MH_REPLAY_LIMIT_MASK    0x000000FFu
+#define MH_REPLAY_LIMIT_RESET   0x00000008u
+
+/* RATIO_SHADOW, RATIO_PENDING and RATIO_ACTIVE */
+#define MH_RATIO_P_SHIFT          0u
+#define MH_RATIO_P_MASK           0x0000003Fu
+#define MH_RATIO_Q_SHIFT          8u
+#define MH_RATIO_Q_MASK           0x00003F00u
+#define MH_RATIO_PEND_VALID_SHIFT 31u
+#define MH_RATIO_PEND_VALID_MASK  0x80000000u
+#define MH_RATIO_SHADOW_RESET     0x00000101u
+#define MH_RATIO_PENDING_RESET    0x00000101u
+
+/* RATIO_APPLY */
+#define MH_RATIO_APPLY_MASK 0x00000001u
+
+/* RATIO_ERR */
+#define MH_RATIO_ERR_INVALID_SHIFT 0u
+#define MH_RATIO_ERR_INVALID_MASK  0x00000001u
+#define MH_RATIO_ERR_BUSY_SHIFT    1u
+#define MH_RATIO_ERR_BUSY_MASK     0x00000002u
+
+/* XING_LAT, in link cycles */
+#define MH_XING_LAT_TX_SHIFT 0u
+#define MH_XING_LAT_TX_MASK  0x00000003u
+#define MH_XING_LAT_RX_SHIFT 8u
+#define MH_XING_LAT_RX_MASK  0x00000300u
+
+/* REM_CRED, in messages */
+#define MH_REM_CRED_MSG_SHIFT 0u
+#define MH_REM_CRED_MSG_MASK  0x0000003Fu
+#define MH_REM_CRED_STR_SHIFT 8u
+#define MH_REM_CRED_STR_MASK  0x00003F00u
+
+/* IRQ_STATUS and IRQ_ENABLE */
+#define MH_IRQ_ERR_MASK        0x00000001u
+#define MH_IRQ_LINK_UP_MASK    0x00000002u
+#define MH_IRQ_LINK_DOWN_MASK  0x00000004u
+#define MH_IRQ_RATIO_DONE_MASK 0x00000008u
+#define MH_IRQ_ALL_MASK        0x0000000Fu
+
+/* ERR_STATUS */
+#define MH_ERR_CRC_MASK          0x00000001u
+#define MH_ERR_PROTO_MASK        0x00000002u
+#define MH_ERR_SYNC_MASK         0x00000004u
+#define MH_ERR_REPLAY_LIMIT_MASK 0x00000008u
+#define MH_ERR_RATIO_MASK        0x00000010u
+#define MH_ERR_ALL_MASK          0x0000001Fu
+
+/* Build a ratio word for RATIO_SHADOW */
+#define MH_RATIO(p, q) \
+  ((((unsigned)(p) << MH_RATIO_P_SHIFT) & MH_RATIO_P_MASK) | \
+   (((unsigned)(q) << MH_RATIO_Q_SHIFT) & MH_RATIO_Q_MASK))
+
+#endif
