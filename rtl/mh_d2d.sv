@@ -246,8 +246,11 @@ module mh_d2d
       .i_rx_ready  (i_msg_rx_ready),
       .o_rx_data   (o_msg_rx_data),
       .o_rx_len    (o_msg_rx_len),
+      // The message port has no TKEEP or TLAST
+      // verilator lint_off PINCONNECTEMPTY
       .o_rx_keep   (),
       .o_rx_last   (),
+      // verilator lint_on PINCONNECTEMPTY
       .i_run       (fab_run),
       .i_start     (fab_start),
       .o_tx_slot   (tx_slot_wr[CH_MSG]),
@@ -269,7 +272,10 @@ module mh_d2d
       .o_rx_valid  (o_axis_rx_tvalid),
       .i_rx_ready  (i_axis_rx_tready),
       .o_rx_data   (o_axis_rx_tdata),
+      // The stream port carries its length as TKEEP
+      // verilator lint_off PINCONNECTEMPTY
       .o_rx_len    (),
+      // verilator lint_on PINCONNECTEMPTY
       .o_rx_keep   (o_axis_rx_tkeep),
       .o_rx_last   (o_axis_rx_tlast),
       .i_run       (fab_run),
@@ -441,7 +447,8 @@ module mh_d2d
       .i_evt_proto_err    ({pack_proto_err, retry_proto_err}),
       .i_evt_null_drop    (pack_null_drop),
       .i_evt_lost_flits   (evt_lost_flits),
-      .i_evt_lost_msg     ({unpack_lost_msg, pack_lost_msg})
+      .i_evt_lost_msg     ({unpack_lost_msg, pack_lost_msg}),
+      .i_evt_replay_limit (retry_retrain_req)
   );
 
 endmodule

@@ -1,0 +1,49 @@
+# Moosehead-D2D build and test
+
+SHELL := /bin/bash
+BUILD := build
+RTL_F := rtl/mh_d2d.f
+JOBS ?= $(shell nproc)
+VERILATOR ?= verilator
+# slang runs with every warning but four groups about signedness and operand
+# types, which loop indices (int) against widths (int unsigned) raise all over;
+# Verilator's WIDTH checks cover real width mismatches. Empty output
+# connections are the message port's missing TKEEP and TLAST, and the unused
+# port is PPROT, which the APB slave accepts and ignores.
+SLANG_FLAGS := -Weverything -Werror -Wno-sign-compare -Wno-sign-conversion \
+  -Wno-arith-op-mismatch -Wno-bitwise-op-mismatch -Wno-empty-output-connection \
+  -Wno-unused-port
+
+.PHONY: all lint elab test model clean
+
+all: lint elab test
+
+# Lint the simulation and the synthesis builds with both front ends
+lint:
+	@echo "lint: verilator -Wall, simulation build"
+	$(VERILATOR) --lint-only -Wall --assert --top-module mh_d2d -f $(RTL_F) rtl/lint.vlt
+	@echo "lint: verilator -Wall, synthesis build"
+	$(VERILATOR) --lint-only -Wall -DSYNTHESIS --top-module mh_d2d -f $(RTL_F) rtl/lint.vlt \
+	  $(FLOW_HOME)/platforms/asap7/verilog/fakeram7_64x256.sv
+	@echo "lint: slang, simulation build"
+	slang $(SLANG_FLAGS) --top mh_d2d -f $(RTL_F)
+	@echo "lint: slang, synthesis build"
+	@# The macro stub is an empty black box, so its output port is undriven
+	slang $(SLANG_FLAGS) -Wno-undriven-port -DSYNTHESIS --top mh_d2d -f $(RTL_F) \
+	  $(FLOW_HOME)/platforms/asap7/verilog/fakeram7_64x256.sv
+	@echo "lint: clean"
+
+# Elaborate in Yosys and check for latches, loops and undriven nets
+elab:
+	@mkdir -p $(BUILD)/elab
+	TMPDIR=/tmp yosys -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl
+
+# Run the unit and top-level tests
+test:
+	dv/run_tests.sh dv/tests/list dv/tests/known_issues
+
+model:
+	$(MAKE) -C dv/protocol BUILD=$(abspath $(BUILD))/model
+
+clean:
+	rm -rf $(BUILD)
