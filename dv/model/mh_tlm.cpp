@@ -1,0 +1,367 @@
+// Moosehead-D2D transaction-level model
+
+#include "mh_tlm.h"
+
+#include <zlib.h>
+
+#include <cstdio>
+#include <sstream>
+
+namespace mh {
+
+// Rational time
+
+int64_t gcd64(int64_t a, int64_t b) {
+  if (a < 0) a = -a;
+  if (b < 0) b = -b;
+  while (b != 0) {
+    int64_t r = a % b;
+    a = b;
+    b = r;
+  }
+  return a;
+}
+
+int64_t lcm64(int64_t a, int64_t b) { return a / gcd64(a, b) * b; }
+
+Rat::Rat(int64_t n, int64_t d) {
+  if (d < 0) {
+    n = -n;
+    d = -d;
+  }
+  int64_t g = gcd64(n, d);
+  if (g == 0) g = 1;
+  num = n / g;
+  den = d / g;
+}
+
+std::string Rat::str() const {
+  char text[64];
+  if (den == 1) {
+    snprintf(text, sizeof text, "%lld", (long long)num);
+  } else {
+    snprintf(text, sizeof text, "%lld/%lld (%.3f)", (long long)num, (long long)den, value());
+  }
+  return text;
+}
+
+bool operator<(const Rat &a, const Rat &b) {
+  return (__int128)a.num * b.den < (__int128)b.num * a.den;
+}
+
+bool operator==(const Rat &a, const Rat &b) { return a.num == b.num && a.den == b.den; }
+
+Rat operator+(const Rat &a, const Rat &b) {
+  int64_t g = gcd64(a.den, b.den);
+  int64_t den = a.den / g * b.den;
+  return Rat(a.num * (den / a.den) + b.num * (den / b.den), den);
+}
+
+Rat operator-(const Rat &a, const Rat &b) { return a + Rat(-b.num, b.den); }
+
+Rat rat_mod(const Rat &a, int64_t m) {
+  int64_t span = m * a.den;
+  int64_t n = a.num % span;
+  if (n < 0) n += span;
+  return Rat(n, a.den);
+}
+
+bool ratio_legal(int p, int q) {
+  return p >= 1 && q >= 1 && p <= q && q <= 32 && 4 * p >= q && gcd64(p, q) == 1;
+}
+
+// Messages
+
+bool Msg::operator==(const Msg &o) const {
+  return data == o.data && len == o.len && last == o.last && nul == o.nul;
+}
+
+std::string Msg::str() const {
+  std::ostringstream out;
+  out << "len=" << len << " last=" << last << " nul=" << nul << " data=";
+  char text[24];
+  for (int b = kMsgBeats - 1; b >= 0; b--) {
+    snprintf(text, sizeof text, "%016llx%s", (unsigned long long)data[b], b ? "_" : "");
+    out << text;
+  }
+  return out.str();
+}
+
+Msg msg_from_port(const uint64_t data[kMsgBeats], int len) {
+  Msg m;
+  m.len = len;
+  for (int b = 0; b <= len; b++) m.data[b] = data[b];
+  return m;
+}
+
+bool msg_from_stream(const uint64_t data[kMsgBeats], unsigned keep, bool last, Msg &out) {
+  out = Msg();
+  out.last = last;
+
+  // Drop a null transfer without TLAST
+  if ((keep & 0xf) == 0) {
+    if (!last) return false;
+    out.nul = true;
+    return true;
+  }
+
+  // Pack the kept granules from granule 0
+  int n = 0;
+  for (int g = 0; g < kMsgBeats; g++) {
+    if ((keep >> g) & 1) out.data[n++] = data[g];
+  }
+  out.len = n - 1;
+  return true;
+}
+
+unsigned stream_keep(const Msg &m) { return m.nul ? 0u : (1u << (m.len + 1)) - 1u; }
+
+// Flits
+
+uint32_t flit_crc(const uint8_t bytes[kFlitBytes]) {
+  uLong crc = crc32(0L, Z_NULL, 0);
+  return uint32_t(crc32(crc, bytes, 60));
+}
+
+bool flit_crc_ok(const uint8_t bytes[kFlitBytes]) {
+  uint32_t stored = uint32_t(bytes[60]) | uint32_t(bytes[61]) << 8 | uint32_t(bytes[62]) << 16 |
+                    uint32_t(bytes[63]) << 24;
+  return stored == flit_crc(bytes);
+}
+
+Flit flit_decode(const uint8_t bytes[kFlitBytes]) {
+  Flit f;
+  for (int k = 0; k < kFlitBytes; k++) f.bytes[k] = bytes[k];
+  f.hdr = uint32_t(bytes[0]) | uint32_t(bytes[1]) << 8 | uint32_t(bytes[2]) << 16 |
+          uint32_t(bytes[3]) << 24;
+  f.fmt = f.hdr & 0x3f;
+  f.n1 = f.hdr & 7;
+  f.n0 = (f.hdr >> 3) & 7;
+  f.seq = (f.hdr >> 6) & 0x3f;
+  f.ack = (f.hdr >> 12) & 0x3f;
+  f.nak = (f.hdr >> 18) & 1;
+  f.ends = (f.hdr >> 19) & 0x7f;
+  f.cred0 = (f.hdr >> 26) & 3;
+  f.cred1 = (f.hdr >> 28) & 3;
+  f.scode = (f.hdr >> 30) & 3;
+  for (int i = 0; i < kFlitSlots; i++) {
+    uint64_t beat = 0;
+    for (int k = 7; k >= 0; k--) beat = beat << 8 | bytes[4 + 8 * i + k];
+    f.beat[i] = beat;
+  }
+  return f;
+}
+
+std::string flit_str(const Flit &f) {
+  char text[160];
+  snprintf(text, sizeof text,
+           "hdr=%08x n0=%d n1=%d seq=%d ack=%d nak=%d ends=%02x cred0=%d cred1=%d scode=%d", f.hdr,
+           f.n0, f.n1, f.seq, f.ack, f.nak, f.ends, f.cred0, f.cred1, f.scode);
+  return text;
+}
+
+std::string flit_check(const Flit &f) {
+  // Check INIT layout
+  if (f.init()) {
+    if (f.hdr != uint32_t(kFmtInit)) return "INIT header has bits set besides fmt";
+    if (f.beat[0] & ~uint64_t(0x33f)) return "INIT slot 0 has reserved bits set";
+    for (int i = 1; i < kFlitSlots; i++) {
+      if (f.beat[i]) return "INIT payload slot " + std::to_string(i) + " is not zero";
+    }
+    return "";
+  }
+
+  // Check NUL layout
+  if (f.nul()) {
+    if (f.ends || f.cred0 || f.cred1 || f.scode) return "NUL carries end, credit or scode bits";
+    for (int i = 0; i < kFlitSlots; i++) {
+      if (f.beat[i]) return "NUL payload slot " + std::to_string(i) + " is not zero";
+    }
+    return "";
+  }
+
+  // Reject reserved codes
+  if (!f.sequenced()) return "reserved fmt code " + std::to_string(f.fmt);
+
+  // Check a sequenced flit
+  int used = f.n0 + f.n1;
+  for (int i = used; i < kFlitSlots; i++) {
+    if (f.beat[i]) return "unused slot " + std::to_string(i) + " is not zero";
+    if ((f.ends >> i) & 1) return "end bit set on unused slot " + std::to_string(i);
+  }
+  int stream_ends = 0;
+  for (int i = f.n0; i < used; i++) stream_ends += (f.ends >> i) & 1;
+  if (stream_ends > 1) return "more than one stream message ends in one flit";
+  if (f.scode == 3) return "reserved stream end code 3";
+  if (stream_ends == 0 && f.scode != 0) return "stream end code set without a stream end";
+  if (used == 0 && f.cred0 == 0 && f.cred1 == 0) return "sequenced flit without beat or credit";
+  return "";
+}
+
+// Channel model
+
+void ChannelModel::accept(const Msg &m, const Rat &t) {
+  Entry e;
+  e.msg = m;
+  e.accept_time = t;
+  e.id = entries_.size();
+  entries_.push_back(e);
+}
+
+std::string ChannelModel::deliver(const Msg &seen, Entry *entry_out) {
+  if (delivered_ >= entries_.size()) return "message delivered that was never sent: " + seen.str();
+  const Entry &e = entries_[delivered_];
+  if (!(e.msg == seen)) {
+    return "message " + std::to_string(e.id) + " delivered wrong\n  expected " + e.msg.str() +
+           "\n  seen     " + seen.str();
+  }
+  if (entry_out) *entry_out = e;
+  delivered_++;
+  return "";
+}
+
+std::string ChannelModel::wire(const Msg &seen) {
+  if (wired_ >= entries_.size()) return "message on the wire that was never sent: " + seen.str();
+  const Entry &e = entries_[wired_];
+  if (!(e.msg == seen)) {
+    return "message " + std::to_string(e.id) + " wrong on the wire\n  expected " + e.msg.str() +
+           "\n  seen     " + seen.str();
+  }
+  wired_++;
+  return "";
+}
+
+// Wire monitor
+
+void WireMonitor::reset_seq() {
+  next_seq_ = 0;
+  ack_seen_ = kSeqMod - 1;
+  sent_valid_.fill(false);
+}
+
+std::string WireMonitor::take_beat(int ch, uint64_t beat, bool end, int scode) {
+  std::vector<uint64_t> &part = partial_[ch];
+  if (part.empty()) started[ch]++;
+  part.push_back(beat);
+  if (!end) {
+    if (part.size() >= size_t(kMsgBeats)) return "message longer than four beats on the wire";
+    return "";
+  }
+
+  // Rebuild the finished message
+  Msg m;
+  m.len = int(part.size()) - 1;
+  for (size_t b = 0; b < part.size(); b++) m.data[b] = part[b];
+  if (ch == kChStr) {
+    m.last = scode == 1 || scode == 2;
+    m.nul = scode == 2;
+    if (m.nul && m.len != 0) return "null placeholder longer than one beat";
+  }
+  part.clear();
+  return model_[ch]->wire(m);
+}
+
+std::string WireMonitor::word(const Flit &f, WireMonitor &reverse, bool strict_nul_seq) {
+  words++;
+  split_tail = false;
+
+  // Follow bring-up
+  if (f.init()) {
+    init_words++;
+    if (active_seen && !f.init_cleaned() && f.init_fresh()) {
+      return "fresh INIT after the link was active, in a test without a link reset";
+    }
+    return "";
+  }
+  active_seen = true;
+
+  // Check the acknowledgement against the flits sent the other way
+  int span = (reverse.next_seq_ - 1 - ack_seen_ + 2 * kSeqMod) % kSeqMod;
+  int step = (f.ack - ack_seen_ + kSeqMod) % kSeqMod;
+  if (step > span) {
+    return "ack " + std::to_string(f.ack) + " beyond the last flit sent the other way (" +
+           std::to_string((reverse.next_seq_ + kSeqMod - 1) % kSeqMod) + ") or moved back from " +
+           std::to_string(ack_seen_);
+  }
+  ack_seen_ = f.ack;
+  if (f.nak) naks++;
+
+  if (f.nul()) {
+    nul_words++;
+    if (strict_nul_seq && f.seq != next_seq_) {
+      return "NUL seq " + std::to_string(f.seq) + ", next sequenced flit is " +
+             std::to_string(next_seq_);
+    }
+    return "";
+  }
+
+  // Compare a replayed flit with its first transmission
+  sequenced_seen = true;
+  int behind = (next_seq_ - f.seq + kSeqMod) % kSeqMod;
+  if (behind != 0) {
+    if (!sent_valid_[f.seq]) {
+      return "sequenced flit with seq " + std::to_string(f.seq) + " ahead of the next seq " +
+             std::to_string(next_seq_);
+    }
+    const Flit &first = sent_[f.seq];
+    const uint32_t fresh_mask = 0x7f000u;
+    bool same = (first.hdr & ~fresh_mask) == (f.hdr & ~fresh_mask) && first.beat == f.beat;
+    if (!same) {
+      return "replay of seq " + std::to_string(f.seq) + " differs from the first transmission\n" +
+             "  first  " + flit_str(first) + "\n  replay " + flit_str(f);
+    }
+    replayed_flits++;
+    return "";
+  }
+
+  // Take a new flit
+  new_flits++;
+  sent_[f.seq] = f;
+  sent_valid_[f.seq] = true;
+  next_seq_ = (next_seq_ + 1) % kSeqMod;
+  data_beats += f.n0 + f.n1;
+  channel_beats[kChMsg] += f.n0;
+  channel_beats[kChStr] += f.n1;
+
+  // Return credits
+  int cred[kChannels] = {f.cred0, f.cred1};
+  for (int ch = 0; ch < kChannels; ch++) {
+    returned[ch] += cred[ch];
+    if (returned[ch] > kRxCredits + reverse.started[ch]) {
+      return "channel " + std::to_string(ch) + " credits returned (" +
+             std::to_string(returned[ch]) + ") exceed RX_CREDITS plus messages received (" +
+             std::to_string(reverse.started[ch]) + ")";
+    }
+  }
+
+  // Rebuild messages beat by beat, noting a tail whose head went in an earlier flit
+  size_t carried[kChannels] = {partial_[kChMsg].size(), partial_[kChStr].size()};
+  for (int i = 0; i < f.n0 + f.n1; i++) {
+    int ch = i < f.n0 ? kChMsg : kChStr;
+    bool end = (f.ends >> i) & 1;
+    if (end && carried[ch] > 0) split_tail = true;
+    if (end) carried[ch] = 0;
+    uint64_t before = started[ch];
+    std::string err = take_beat(ch, f.beat[i], end, f.scode);
+    if (!err.empty()) return err;
+    if (started[ch] != before && started[ch] > reverse.returned[ch]) {
+      return "channel " + std::to_string(ch) + " message started without a remote credit (" +
+             std::to_string(started[ch]) + " started, " + std::to_string(reverse.returned[ch]) +
+             " returned)";
+    }
+  }
+  return "";
+}
+
+// Latency bounds
+
+LatencyBounds latency_bounds(int pa, int qa, int pb, int qb) {
+  LatencyBounds b;
+  Rat fab_a(qa, pa), fab_b(qb, pb);
+  b.requirement_ab = Rat(8) + fab_a + fab_b;
+  b.requirement_bb = Rat(8) + fab_b + fab_b;
+  b.specification = Rat(8) + fab_b;
+  return b;
+}
+
+}  // namespace mh

@@ -1,0 +1,146 @@
+// Moosehead-D2D transaction-level model
+
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <string>
+#include <vector>
+
+namespace mh {
+
+constexpr int kMsgBeats = 4;
+constexpr int kFlitSlots = 7;
+constexpr int kFlitBytes = 64;
+constexpr int kSeqMod = 64;
+constexpr int kRxCredits = 32;
+constexpr int kCretMax = 3;
+constexpr int kFmtNul = 077;
+constexpr int kFmtInit = 076;
+constexpr int kChannels = 2;
+constexpr int kChMsg = 0;
+constexpr int kChStr = 1;
+
+// Exact time in link periods
+struct Rat {
+  int64_t num = 0;
+  int64_t den = 1;
+  Rat() = default;
+  Rat(int64_t n, int64_t d = 1);
+  double value() const { return double(num) / double(den); }
+  std::string str() const;
+};
+bool operator<(const Rat &a, const Rat &b);
+bool operator==(const Rat &a, const Rat &b);
+inline bool operator!=(const Rat &a, const Rat &b) { return !(a == b); }
+inline bool operator<=(const Rat &a, const Rat &b) { return !(b < a); }
+inline bool operator>(const Rat &a, const Rat &b) { return b < a; }
+Rat operator+(const Rat &a, const Rat &b);
+Rat operator-(const Rat &a, const Rat &b);
+Rat rat_mod(const Rat &a, int64_t m);
+int64_t gcd64(int64_t a, int64_t b);
+int64_t lcm64(int64_t a, int64_t b);
+bool ratio_legal(int p, int q);
+
+// One message as the adapter carries it
+struct Msg {
+  std::array<uint64_t, kMsgBeats> data{};
+  int len = 0;
+  bool last = false;
+  bool nul = false;
+  bool operator==(const Msg &o) const;
+  std::string str() const;
+};
+
+// Port views of a message
+Msg msg_from_port(const uint64_t data[kMsgBeats], int len);
+bool msg_from_stream(const uint64_t data[kMsgBeats], unsigned keep, bool last, Msg &out);
+unsigned stream_keep(const Msg &m);
+
+// Decoded PHY word
+struct Flit {
+  std::array<uint8_t, kFlitBytes> bytes{};
+  uint32_t hdr = 0;
+  int n0 = 0, n1 = 0, fmt = 0, seq = 0, ack = 0, nak = 0, ends = 0;
+  int cred0 = 0, cred1 = 0, scode = 0;
+  std::array<uint64_t, kFlitSlots> beat{};
+  bool sequenced() const { return n0 + n1 <= kFlitSlots; }
+  bool nul() const { return fmt == kFmtNul; }
+  bool init() const { return fmt == kFmtInit; }
+  int init_exp() const { return int(beat[0] & 0x3f); }
+  bool init_fresh() const { return (beat[0] >> 8) & 1; }
+  bool init_cleaned() const { return (beat[0] >> 9) & 1; }
+};
+Flit flit_decode(const uint8_t bytes[kFlitBytes]);
+uint32_t flit_crc(const uint8_t bytes[kFlitBytes]);
+bool flit_crc_ok(const uint8_t bytes[kFlitBytes]);
+std::string flit_check(const Flit &f);
+std::string flit_str(const Flit &f);
+
+// Expected traffic of one channel in one direction
+class ChannelModel {
+ public:
+  struct Entry {
+    Msg msg;
+    Rat accept_time;
+    uint64_t id = 0;
+  };
+
+  void accept(const Msg &m, const Rat &t);
+  std::string deliver(const Msg &seen, Entry *entry_out);
+  std::string wire(const Msg &seen);
+  void drop_null() { nulls_dropped_++; }
+  size_t undelivered() const { return entries_.size() - delivered_; }
+  size_t unsent_on_wire() const { return entries_.size() - wired_; }
+  size_t accepted() const { return entries_.size(); }
+  size_t delivered() const { return delivered_; }
+  uint64_t nulls_dropped() const { return nulls_dropped_; }
+
+ private:
+  std::vector<Entry> entries_;
+  size_t delivered_ = 0;
+  size_t wired_ = 0;
+  uint64_t nulls_dropped_ = 0;
+};
+
+// Flits seen on the wire in one direction, from the sending side
+class WireMonitor {
+ public:
+  WireMonitor(ChannelModel *msg, ChannelModel *str) : model_{msg, str} {}
+  std::string word(const Flit &f, WireMonitor &reverse, bool strict_nul_seq);
+  void reset_seq();
+
+  bool active_seen = false;
+  bool split_tail = false;
+  bool sequenced_seen = false;
+  uint64_t words = 0;
+  uint64_t new_flits = 0;
+  uint64_t replayed_flits = 0;
+  uint64_t nul_words = 0;
+  uint64_t init_words = 0;
+  uint64_t naks = 0;
+  uint64_t data_beats = 0;
+  uint64_t channel_beats[kChannels] = {0, 0};
+  uint64_t returned[kChannels] = {0, 0};
+  uint64_t started[kChannels] = {0, 0};
+
+ private:
+  std::string take_beat(int ch, uint64_t beat, bool end, int scode);
+
+  ChannelModel *model_[kChannels];
+  int next_seq_ = 0;
+  int ack_seen_ = kSeqMod - 1;
+  std::array<Flit, kSeqMod> sent_{};
+  std::array<bool, kSeqMod> sent_valid_{};
+  std::vector<uint64_t> partial_[kChannels];
+};
+
+// Uncontended latency bounds in link periods, without the PHY delay
+struct LatencyBounds {
+  Rat requirement_ab;
+  Rat requirement_bb;
+  Rat specification;
+};
+LatencyBounds latency_bounds(int pa, int qa, int pb, int qb);
+
+}  // namespace mh

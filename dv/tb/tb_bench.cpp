@@ -1,0 +1,647 @@
+// Two-die testbench for mh_d2d
+
+#include "tb_bench.h"
+
+#include <algorithm>
+#include <cstdio>
+
+namespace tb {
+
+namespace {
+
+const char *kDieName[kDies] = {"A", "B"};
+const char *kChannelName[mh::kChannels] = {"msg", "axis"};
+
+template <typename Wide>
+void put_beats(Wide &port, const uint64_t beats[mh::kMsgBeats]) {
+  for (int b = 0; b < mh::kMsgBeats; b++) {
+    port[2 * b] = uint32_t(beats[b]);
+    port[2 * b + 1] = uint32_t(beats[b] >> 32);
+  }
+}
+
+template <typename Wide>
+void get_beats(const Wide &port, uint64_t beats[mh::kMsgBeats]) {
+  for (int b = 0; b < mh::kMsgBeats; b++) {
+    beats[b] = uint64_t(port[2 * b]) | uint64_t(port[2 * b + 1]) << 32;
+  }
+}
+
+}  // namespace
+
+void FabricClock::advance() {
+  index++;
+  if (index == p) {
+    index = 0;
+    start += q;
+  }
+}
+
+Bench::Bench(const BenchConfig &cfg, VerilatedContext *ctx) : cfg_(cfg), ctx_(ctx), rng(cfg.seed) {
+  for (int d = 0; d < kDies; d++) {
+    dut_[d] = std::make_unique<Vmh_d2d>(ctx_, d == 0 ? "die_a" : "die_b");
+    wire[d] = std::make_unique<mh::WireMonitor>(&model[d][mh::kChMsg], &model[d][mh::kChStr]);
+
+    // Place the first hyperperiod at the die's sync phase
+    FabricClock &fc = fabric[d];
+    fc.p = cfg_.p[d];
+    fc.q = cfg_.q[d];
+    fc.start = (cfg_.phase[d] % fc.q) - fc.q;
+    while (fc.next() < Rat(0)) fc.advance();
+  }
+
+  // Use APB clocks unrelated to the link clock and to each other
+  apb_clock_[0].period = Rat(29, 10);
+  apb_clock_[0].offset = Rat(1, 7);
+  apb_clock_[1].period = Rat(37, 13);
+  apb_clock_[1].offset = Rat(2, 5);
+
+  // Hold every input at a known value and every domain in reset
+  for (int d = 0; d < kDies; d++) {
+    Vmh_d2d &t = *dut_[d];
+    t.i_lnk_clk = 0;
+    t.i_fab_clk = 0;
+    t.i_apb_clk = 0;
+    t.i_lnk_rst_n = 0;
+    t.i_fab_rst_n = 0;
+    t.i_apb_rst_n = 0;
+    t.i_lnk_sync = 0;
+    t.i_ratio_p = fabric[d].p;
+    t.i_ratio_q = fabric[d].q;
+    t.i_msg_tx_valid = 0;
+    t.i_msg_tx_len = 0;
+    t.i_msg_rx_ready = 0;
+    t.i_axis_tx_tvalid = 0;
+    t.i_axis_tx_tkeep = 0;
+    t.i_axis_tx_tlast = 0;
+    t.i_axis_rx_tready = 0;
+    t.i_phy_rx_valid = 0;
+    t.i_phy_link_up = 0;
+    t.i_apb_psel = 0;
+    t.i_apb_penable = 0;
+    t.i_apb_pwrite = 0;
+    t.i_apb_paddr = 0;
+    t.i_apb_pwdata = 0;
+    t.i_apb_pstrb = 0;
+    t.i_apb_pprot = 0;
+    for (int w = 0; w < 8; w++) {
+      t.i_msg_tx_data[w] = 0;
+      t.i_axis_tx_tdata[w] = 0;
+    }
+    for (int w = 0; w < 16; w++) t.i_phy_rx_data[w] = 0;
+  }
+  eval_all();
+}
+
+Bench::~Bench() {
+  for (int d = 0; d < kDies; d++) dut_[d]->final();
+}
+
+void Bench::eval_all() {
+  for (int d = 0; d < kDies; d++) dut_[d]->eval();
+  if (ctx_->gotError() || ctx_->gotFinish()) {
+    fail("the RTL stopped the simulation (assertion or $fatal, see above)");
+  }
+}
+
+void Bench::fail(const std::string &what) {
+  if (failed_) return;
+  failed_ = true;
+  char where[160];
+  snprintf(where, sizeof where, "link cycle %llu (t=%s T): ", (unsigned long long)link_edge_,
+           now_.str().c_str());
+  error_ = std::string(where) + what;
+  printf("ERROR %s: %s\n", cfg_.name.c_str(), error_.c_str());
+  fflush(stdout);
+}
+
+// Event loop
+
+void Bench::step() {
+  Rat t(next_link_);
+  for (int d = 0; d < kDies; d++) {
+    if (fabric[d].next() < t) t = fabric[d].next();
+    if (apb_clock_[d].next() < t) t = apb_clock_[d].next();
+  }
+  bool link = Rat(next_link_) == t;
+  bool fab[kDies], apb_edge[kDies];
+  for (int d = 0; d < kDies; d++) {
+    fab[d] = fabric[d].next() == t;
+    apb_edge[d] = apb_clock_[d].next() == t;
+  }
+  now_ = t;
+  ctx_->time(uint64_t(t.value() * 1000.0));
+
+  // Sample what each flop will see at this edge
+  if (link) {
+    link_edge_ = next_link_;
+    pre_link();
+  }
+  for (int d = 0; d < kDies; d++) {
+    if (fab[d]) pre_fabric(d);
+    if (apb_edge[d]) pre_apb(d);
+  }
+
+  // Raise every clock that has an edge now, together
+  for (int d = 0; d < kDies; d++) {
+    dut_[d]->i_lnk_clk = link;
+    dut_[d]->i_fab_clk = fab[d];
+    dut_[d]->i_apb_clk = apb_edge[d];
+  }
+  eval_all();
+
+  // Drive new inputs just after the edge
+  if (link) post_link();
+  for (int d = 0; d < kDies; d++) {
+    if (fab[d]) post_fabric(d);
+    if (apb_edge[d]) post_apb(d);
+  }
+
+  // Lower the clocks with the new inputs, which a rising-edge design cannot tell apart
+  for (int d = 0; d < kDies; d++) {
+    dut_[d]->i_lnk_clk = 0;
+    dut_[d]->i_fab_clk = 0;
+    dut_[d]->i_apb_clk = 0;
+  }
+  eval_all();
+
+  // Advance the schedules
+  if (link) next_link_++;
+  for (int d = 0; d < kDies; d++) {
+    if (fab[d]) {
+      fabric[d].advance();
+      fabric_edges[d]++;
+    }
+    if (apb_edge[d]) apb_clock_[d].count++;
+  }
+}
+
+bool Bench::run_cycles(uint64_t link_cycles) {
+  uint64_t end = next_link_ + link_cycles;
+  while (next_link_ < end && !failed_) step();
+  return !failed_;
+}
+
+bool Bench::run_until(const std::function<bool()> &done, uint64_t limit, const std::string &what) {
+  uint64_t end = next_link_ + limit;
+  while (!failed_) {
+    if (done()) return true;
+    if (next_link_ >= end) {
+      fail("timed out after " + std::to_string(limit) + " link cycles waiting for " + what);
+      return false;
+    }
+    step();
+  }
+  return false;
+}
+
+// Link clock, PLL sync, clock generator and PHY
+
+void Bench::pre_link() {
+  for (int d = 0; d < kDies; d++) {
+    Vmh_d2d &t = *dut_[d];
+    boundary_pre_[d] = fabric[d].boundary_at(int64_t(next_link_));
+    if (in_reset_[d]) continue;
+
+    // Follow a ratio load at a boundary
+    if (t.o_ratio_load) {
+      if (!boundary_pre_[d]) {
+        fail(std::string("die ") + kDieName[d] + " o_ratio_load high at link edge " +
+             std::to_string(next_link_) + ", not the end of a hyperperiod");
+        continue;
+      }
+      int p = t.o_ratio_p, q = t.o_ratio_q;
+      if (!mh::ratio_legal(p, q)) {
+        fail(std::string("die ") + kDieName[d] + " requested illegal ratio " + std::to_string(p) +
+             "/" + std::to_string(q));
+        continue;
+      }
+      fabric[d].p = p;
+      fabric[d].q = q;
+      ratio_loads[d]++;
+      printf("  die %s ratio load %d/%d at link cycle %llu\n", kDieName[d], p, q,
+             (unsigned long long)next_link_);
+    }
+  }
+}
+
+void Bench::post_link() {
+  // Release the link resets
+  for (int d = 0; d < kDies; d++) {
+    if (in_reset_[d] && link_edge_ >= uint64_t(cfg_.reset_cycles[d])) {
+      dut_[d]->i_lnk_rst_n = 1;
+      in_reset_[d] = false;
+    }
+  }
+
+  // Bring the PHY link up once both sides have asked for it long enough
+  bool enabled = true;
+  for (int d = 0; d < kDies; d++) enabled = enabled && !in_reset_[d] && dut_[d]->o_phy_link_en;
+  phy_en_cycles_ = enabled ? phy_en_cycles_ + 1 : 0;
+  bool up = phy_en_cycles_ > uint64_t(cfg_.link_settle) && !phy_drop_;
+  if (phy_up_ && !up) {
+    for (int d = 0; d < kDies; d++) phy_[d].clear();
+  }
+  phy_up_ = up;
+
+  // Take the words registered at this edge onto the wire
+  for (int d = 0; d < kDies; d++) phy_capture(d);
+
+  // Deliver words due now
+  for (int d = 0; d < kDies; d++) {
+    Vmh_d2d &t = *dut_[d];
+    bool valid = false;
+    if (!phy_[d].empty() && phy_[d].front().due <= link_edge_) {
+      const PhyWord &w = phy_[d].front();
+      for (int k = 0; k < 16; k++) {
+        const uint8_t *b = &w.bytes[4 * k];
+        t.i_phy_rx_data[k] =
+            uint32_t(b[0]) | uint32_t(b[1]) << 8 | uint32_t(b[2]) << 16 | uint32_t(b[3]) << 24;
+      }
+      phy_[d].pop_front();
+      valid = up;
+    }
+    t.i_phy_rx_valid = valid;
+    t.i_phy_link_up = up;
+  }
+
+  // Raise sync for link cycle 0 and report the running ratio
+  for (int d = 0; d < kDies; d++) {
+    dut_[d]->i_lnk_sync = boundary_pre_[d];
+    dut_[d]->i_ratio_p = fabric[d].p;
+    dut_[d]->i_ratio_q = fabric[d].q;
+  }
+
+  // Stop a hung test
+  if (outstanding() > 0 && link_edge_ > last_progress + cfg_.watchdog) {
+    fail("no message accepted or delivered for " + std::to_string(cfg_.watchdog) +
+         " link cycles with " + std::to_string(outstanding()) + " messages outstanding");
+  }
+}
+
+void Bench::phy_capture(int d) {
+  Vmh_d2d &t = *dut_[d];
+  if (in_reset_[d] || !t.o_phy_tx_valid) return;
+
+  PhyWord w;
+  w.due = link_edge_ + uint64_t(cfg_.delay);
+  for (int k = 0; k < 16; k++) {
+    uint32_t v = t.o_phy_tx_data[k];
+    for (int b = 0; b < 4; b++) w.bytes[4 * k + b] = uint8_t(v >> (8 * b));
+  }
+
+  // Check the word as sent
+  std::string prefix = std::string("word from die ") + kDieName[d] + ": ";
+  if (!mh::flit_crc_ok(w.bytes)) {
+    char text[96];
+    snprintf(text, sizeof text, "CRC field %02x%02x%02x%02x, zlib crc32 %08x", w.bytes[63],
+             w.bytes[62], w.bytes[61], w.bytes[60], mh::flit_crc(w.bytes));
+    fail(prefix + text);
+    return;
+  }
+  mh::Flit f = mh::flit_decode(w.bytes);
+  std::string err = mh::flit_check(f);
+  if (err.empty()) err = wire[d]->word(f, *wire[1 - d], strict_nul_seq);
+  if (!err.empty()) {
+    fail(prefix + err + "\n  " + mh::flit_str(f));
+    return;
+  }
+  if (!phy_up_) return;
+
+  // Corrupt the word at the set rate or index, and never let it pass the CRC
+  words_sent_[d]++;
+  bool corrupt = cfg_.corrupt_rate > 0.0 && uniform() < cfg_.corrupt_rate;
+  const std::vector<uint64_t> &chosen = cfg_.corrupt_words[d];
+  corrupt = corrupt || std::find(chosen.begin(), chosen.end(), words_sent_[d]) != chosen.end();
+
+  // Aim at the tail of a split message and at a NAK when asked
+  bool spaced = link_edge_ >= last_aimed_ + 500;
+  if (!corrupt && spaced && cfg_.corrupt_split_tails > 0 && wire[d]->split_tail) {
+    cfg_.corrupt_split_tails--;
+    last_aimed_ = link_edge_;
+    corrupt = true;
+    printf("  corrupting a split message tail from die %s at link cycle %llu\n", kDieName[d],
+           (unsigned long long)link_edge_);
+  }
+  if (!corrupt && cfg_.corrupt_naks > 0 && f.nak && link_edge_ != last_aimed_) {
+    cfg_.corrupt_naks--;
+    corrupt = true;
+    printf("  corrupting a NAK from die %s at link cycle %llu\n", kDieName[d],
+           (unsigned long long)link_edge_);
+  }
+  if (corrupt) {
+    do {
+      int flips = 1 + int(rng() % 3);
+      for (int i = 0; i < flips; i++) {
+        int bit = int(rng() % 512);
+        w.bytes[bit / 8] ^= uint8_t(1u << (bit % 8));
+      }
+    } while (mh::flit_crc_ok(w.bytes));
+    words_corrupted[d]++;
+  }
+  phy_[1 - d].push_back(w);
+}
+
+// Fabric ports
+
+bool Bench::tx_ready(int d, int ch) const {
+  const Vmh_d2d &t = *dut_[d];
+  return ch == mh::kChMsg ? t.o_msg_tx_ready : t.o_axis_tx_tready;
+}
+
+mh::Msg Bench::rx_sample(int d, int ch) const {
+  const Vmh_d2d &t = *dut_[d];
+  mh::Msg m;
+  if (ch == mh::kChMsg) {
+    get_beats(t.o_msg_rx_data, m.data.data());
+    m.len = t.o_msg_rx_len;
+    return m;
+  }
+  get_beats(t.o_axis_rx_tdata, m.data.data());
+  unsigned keep = t.o_axis_rx_tkeep;
+  m.last = t.o_axis_rx_tlast;
+  if (keep == 0) {
+    m.nul = true;
+    m.len = 0;
+  } else {
+    m.len = __builtin_popcount(keep) - 1;
+    if (keep != (1u << (m.len + 1)) - 1) m.len = -1;
+  }
+  return m;
+}
+
+void Bench::pre_fabric(int d) {
+  const Vmh_d2d &t = *dut_[d];
+  bool in_reset = !t.i_fab_rst_n;
+  for (int ch = 0; ch < mh::kChannels; ch++) {
+    TxPort &tp = tx[d][ch];
+    tp.fire = tp.valid && tx_ready(d, ch) && !in_reset;
+    RxPort &rp = rx[d][ch];
+    rp.pre_valid = !in_reset && (ch == mh::kChMsg ? t.o_msg_rx_valid : t.o_axis_rx_tvalid);
+    rp.fire = rp.pre_valid && rp.ready;
+    if (rp.pre_valid) rp.pre_msg = rx_sample(d, ch);
+  }
+}
+
+void Bench::post_fabric(int d) {
+  Vmh_d2d &t = *dut_[d];
+  if (!t.i_fab_rst_n) {
+    if (link_edge_ >= uint64_t(cfg_.reset_cycles[d])) t.i_fab_rst_n = 1;
+    return;
+  }
+
+  for (int ch = 0; ch < mh::kChannels; ch++) {
+    std::string where = std::string("die ") + kDieName[d] + " " + kChannelName[ch] + " port: ";
+
+    // Record an accepted message
+    TxPort &tp = tx[d][ch];
+    if (tp.fire) {
+      mh::Msg m;
+      if (ch == mh::kChMsg) {
+        model[d][ch].accept(mh::msg_from_port(tp.data, tp.len), now_);
+      } else if (mh::msg_from_stream(tp.data, tp.keep, tp.last, m)) {
+        model[d][ch].accept(m, now_);
+      } else {
+        model[d][ch].drop_null();
+      }
+      tp.valid = false;
+      tp.accepted++;
+      Rat gap = now_ - tp.last_accept;
+      if (tp.accepted > 1 && tp.max_gap < gap) tp.max_gap = gap;
+      tp.last_accept = now_;
+      last_progress = link_edge_;
+    }
+
+    // Check a delivered message against the model
+    RxPort &rp = rx[d][ch];
+    if (rp.fire) {
+      if (rp.pre_msg.len < 0) {
+        fail(where + "TKEEP is not a packed low mask");
+        return;
+      }
+      if (ch == mh::kChStr && rp.pre_msg.nul && !rp.pre_msg.last) {
+        fail(where + "null transfer presented without TLAST");
+        return;
+      }
+      mh::ChannelModel::Entry entry;
+      std::string err = model[1 - d][ch].deliver(rp.pre_msg, &entry);
+      if (!err.empty()) {
+        fail(where + err);
+        return;
+      }
+      LatencySample s;
+      s.die = d;
+      s.channel = ch;
+      s.id = entry.id;
+      s.accept = entry.accept_time;
+      s.visible = rp.visible;
+      s.latency = rp.visible - entry.accept_time - Rat(cfg_.delay);
+      s.low_latency = ch == mh::kChMsg && tx[1 - d][ch].cfg.ll_class >= 0 &&
+                      int(entry.msg.data[0] & 7) == tx[1 - d][ch].cfg.ll_class;
+      latencies.push_back(s);
+      rp.delivered++;
+      Rat gap = now_ - rp.last_delivery;
+      if (rp.delivered > 1 && rp.max_gap < gap) rp.max_gap = gap;
+      rp.last_delivery = now_;
+      last_progress = link_edge_;
+    }
+
+    // Keep an offered message stable until it is taken
+    bool valid_now = ch == mh::kChMsg ? t.o_msg_rx_valid : t.o_axis_rx_tvalid;
+    if (rp.pre_valid && !rp.fire) {
+      if (!valid_now) {
+        fail(where + "valid dropped before the transfer");
+        return;
+      }
+      if (!(rx_sample(d, ch) == rp.pre_msg)) {
+        fail(where + "data changed while valid and not ready");
+        return;
+      }
+    }
+    if (valid_now && (!rp.pre_valid || rp.fire)) rp.visible = now_;
+
+    // Offer the next message and set ready
+    drive_tx(d, ch);
+    rp.ready = !rp.cfg.blocked && uniform() < rp.cfg.ready_rate;
+    if (ch == mh::kChMsg) {
+      t.i_msg_rx_ready = rp.ready;
+    } else {
+      t.i_axis_rx_tready = rp.ready;
+    }
+  }
+}
+
+void Bench::new_message(int d, int ch) {
+  TxPort &tp = tx[d][ch];
+  const TxSettings &c = tp.cfg;
+  tp.count++;
+  for (int b = 0; b < mh::kMsgBeats; b++) tp.data[b] = rng();
+  uint64_t tag = uint64_t(d) << 55 | uint64_t(ch) << 54 | (tp.count & 0xffffffffffffull);
+  int span = c.len_max - c.len_min + 1;
+  int len = c.len_min + int(rng() % uint64_t(span));
+
+  // Pick a message class, keeping the low-latency class for chosen messages
+  if (ch == mh::kChMsg) {
+    int cls = int(rng() % 8);
+    if (c.ll_class >= 0) {
+      if (uniform() < c.ll_rate) {
+        cls = c.ll_class;
+      } else if (cls == c.ll_class) {
+        cls = (cls + 1) % 8;
+      }
+    }
+    tp.len = len;
+    tp.data[0] = tag << 8 | (tp.data[0] & 0xf8) | uint64_t(cls);
+    return;
+  }
+
+  // Build TKEEP and TLAST for a stream transfer
+  if (uniform() < c.null_rate) {
+    tp.keep = 0;
+    tp.last = uniform() < 0.5;
+    return;
+  }
+  if (uniform() < c.sparse_rate) {
+    tp.keep = 1 + unsigned(rng() % 15);
+  } else {
+    tp.keep = (1u << (len + 1)) - 1;
+  }
+  tp.last = uniform() < c.last_rate;
+  int first = __builtin_ctz(tp.keep);
+  tp.data[first] = tag << 8 | (tp.data[first] & 0xff);
+}
+
+void Bench::drive_tx(int d, int ch) {
+  TxPort &tp = tx[d][ch];
+  bool offer = !tp.valid && tp.cfg.enabled && tp.count < tp.cfg.limit;
+
+  // Offer only for a chosen phase of the next fabric edge when one is set
+  if (offer && tp.cfg.phase_period > 0) {
+    FabricClock after = fabric[d];
+    after.advance();
+    offer = mh::rat_mod(after.next(), tp.cfg.phase_period) == tp.cfg.phase;
+  }
+  if (offer && uniform() < tp.cfg.rate) {
+    new_message(d, ch);
+    tp.valid = true;
+  }
+  Vmh_d2d &t = *dut_[d];
+  if (ch == mh::kChMsg) {
+    t.i_msg_tx_valid = tp.valid;
+    put_beats(t.i_msg_tx_data, tp.data);
+    t.i_msg_tx_len = tp.len;
+  } else {
+    t.i_axis_tx_tvalid = tp.valid;
+    put_beats(t.i_axis_tx_tdata, tp.data);
+    t.i_axis_tx_tkeep = tp.keep;
+    t.i_axis_tx_tlast = tp.last;
+  }
+}
+
+// APB
+
+void Bench::pre_apb(int d) {
+  const Vmh_d2d &t = *dut_[d];
+  apb_[d].pre_ready = t.o_apb_pready;
+  apb_[d].pre_slverr = t.o_apb_pslverr;
+  apb_[d].pre_rdata = t.o_apb_prdata;
+}
+
+void Bench::post_apb(int d) {
+  Vmh_d2d &t = *dut_[d];
+  ApbPort &a = apb_[d];
+  if (!t.i_apb_rst_n) {
+    if (link_edge_ >= uint64_t(cfg_.reset_cycles[d])) t.i_apb_rst_n = 1;
+    return;
+  }
+
+  // Finish the access phase
+  if (a.state == 2 && a.pre_ready) {
+    a.done = true;
+    a.rdata = a.pre_rdata;
+    a.slverr = a.pre_slverr;
+    a.queue.pop_front();
+    a.state = 0;
+    t.i_apb_psel = 0;
+    t.i_apb_penable = 0;
+  } else if (a.state == 1) {
+    t.i_apb_penable = 1;
+    a.state = 2;
+  }
+
+  // Start the next setup phase
+  if (a.state == 0 && !a.queue.empty()) {
+    const ApbRequest &r = a.queue.front();
+    t.i_apb_psel = 1;
+    t.i_apb_penable = 0;
+    t.i_apb_pwrite = r.write;
+    t.i_apb_paddr = r.addr;
+    t.i_apb_pwdata = r.wdata;
+    t.i_apb_pstrb = r.write ? 0xf : 0;
+    t.i_apb_pprot = 0;
+    a.state = 1;
+  }
+}
+
+bool Bench::apb(int d, bool write, uint32_t addr, uint32_t wdata, uint32_t *rdata, bool *slverr) {
+  ApbPort &a = apb_[d];
+  a.done = false;
+  a.queue.push_back(ApbRequest{write, addr, wdata});
+  char what[64];
+  snprintf(what, sizeof what, "APB %s of 0x%03x on die %s", write ? "write" : "read", addr,
+           kDieName[d]);
+  if (!run_until([&a] { return a.done; }, 4000, what)) return false;
+  if (rdata) *rdata = a.rdata;
+  if (slverr) *slverr = a.slverr;
+  return true;
+}
+
+// Test helpers
+
+bool Bench::link_active() const { return wire[0]->active_seen && wire[1]->active_seen; }
+
+bool Bench::credits_ready() const {
+  for (int d = 0; d < kDies; d++) {
+    for (int ch = 0; ch < mh::kChannels; ch++) {
+      if (wire[d]->returned[ch] < uint64_t(mh::kRxCredits)) return false;
+    }
+  }
+  return true;
+}
+
+uint64_t Bench::outstanding() const {
+  uint64_t n = 0;
+  for (int d = 0; d < kDies; d++) {
+    for (int ch = 0; ch < mh::kChannels; ch++) n += model[d][ch].undelivered();
+  }
+  return n;
+}
+
+bool Bench::idle() const {
+  for (int d = 0; d < kDies; d++) {
+    for (int ch = 0; ch < mh::kChannels; ch++) {
+      if (tx[d][ch].valid) return false;
+    }
+  }
+  return outstanding() == 0;
+}
+
+void Bench::stop_traffic() {
+  for (int d = 0; d < kDies; d++) {
+    for (int ch = 0; ch < mh::kChannels; ch++) tx[d][ch].cfg.enabled = false;
+  }
+}
+
+bool Bench::drain(uint64_t limit) {
+  stop_traffic();
+  for (int d = 0; d < kDies; d++) {
+    for (int ch = 0; ch < mh::kChannels; ch++) {
+      rx[d][ch].cfg.blocked = false;
+      rx[d][ch].cfg.ready_rate = 1.0;
+    }
+  }
+  last_progress = link_edge_;
+  return run_until([this] { return idle(); }, limit, "every accepted message to be delivered");
+}
+
+}  // namespace tb

@@ -1,0 +1,218 @@
+// Two-die testbench for mh_d2d
+
+#pragma once
+
+#include <cstdint>
+#include <deque>
+#include <functional>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vmh_d2d.h"
+#include "mh_tlm.h"
+#include "verilated.h"
+
+namespace tb {
+
+using mh::Rat;
+
+constexpr int kDies = 2;
+
+// Fabric clock of one die, exact edge times in link periods
+struct FabricClock {
+  int p = 1;
+  int q = 1;
+  int64_t start = 0;
+  int64_t index = 0;
+  Rat next() const { return Rat(start * p + index * q, p); }
+  bool boundary_at(int64_t link_edge) const { return index == 0 && start == link_edge; }
+  void advance();
+};
+
+// Unrelated clock with a fixed rational period
+struct FreeClock {
+  Rat period{3, 1};
+  Rat offset{0, 1};
+  int64_t count = 0;
+  Rat next() const { return offset + Rat(period.num * count, period.den); }
+};
+
+// Transmit traffic settings of one port
+struct TxSettings {
+  bool enabled = false;
+  double rate = 0.5;
+  int len_min = 0;
+  int len_max = 3;
+  double sparse_rate = 0.0;
+  double null_rate = 0.0;
+  double last_rate = 0.3;
+  int ll_class = -1;
+  double ll_rate = 0.0;
+  uint64_t limit = UINT64_MAX;
+  int64_t phase_period = 0;
+  Rat phase;
+};
+
+// Receive settings of one port
+struct RxSettings {
+  double ready_rate = 1.0;
+  bool blocked = false;
+};
+
+// Transmit generator state of one port
+struct TxPort {
+  TxSettings cfg;
+  bool valid = false;
+  uint64_t data[mh::kMsgBeats] = {};
+  int len = 0;
+  unsigned keep = 0xf;
+  bool last = false;
+  uint64_t count = 0;
+  uint64_t accepted = 0;
+  bool fire = false;
+  Rat last_accept;
+  Rat max_gap;
+};
+
+// Receive monitor state of one port
+struct RxPort {
+  RxSettings cfg;
+  bool ready = false;
+  bool pre_valid = false;
+  bool fire = false;
+  mh::Msg pre_msg;
+  Rat visible;
+  uint64_t delivered = 0;
+  Rat last_delivery;
+  Rat max_gap;
+};
+
+// Latency of one delivered message
+struct LatencySample {
+  int die = 0;
+  int channel = 0;
+  uint64_t id = 0;
+  Rat accept;
+  Rat visible;
+  Rat latency;
+  bool low_latency = false;
+};
+
+// Test-wide settings that the bench needs
+struct BenchConfig {
+  std::string name;
+  uint64_t seed = 1;
+  int p[kDies] = {1, 1};
+  int q[kDies] = {1, 1};
+  int phase[kDies] = {0, 0};
+  int delay = 4;
+  int reset_cycles[kDies] = {16, 16};
+  int link_settle = 20;
+  double corrupt_rate = 0.0;
+  std::vector<uint64_t> corrupt_words[kDies];
+  int corrupt_split_tails = 0;
+  int corrupt_naks = 0;
+  uint64_t watchdog = 4000;
+};
+
+class Bench {
+ public:
+  explicit Bench(const BenchConfig &cfg, VerilatedContext *ctx);
+  ~Bench();
+
+  // Simulation control
+  void step();
+  bool run_cycles(uint64_t link_cycles);
+  bool run_until(const std::function<bool()> &done, uint64_t limit, const std::string &what);
+  void fail(const std::string &what);
+  bool failed() const { return failed_; }
+  const std::string &error() const { return error_; }
+  uint64_t link_cycle() const { return link_edge_; }
+  Rat now() const { return now_; }
+
+  // Link and traffic
+  bool link_active() const;
+  bool credits_ready() const;
+  bool idle() const;
+  uint64_t outstanding() const;
+  bool drain(uint64_t limit);
+  void stop_traffic();
+  void drop_link(bool down) { phy_drop_ = down; }
+  void set_corrupt_rate(double rate) { cfg_.corrupt_rate = rate; }
+
+  // Registers
+  bool apb(int die, bool write, uint32_t addr, uint32_t wdata, uint32_t *rdata, bool *slverr);
+
+  // Access for tests
+  TxPort tx[kDies][mh::kChannels];
+  RxPort rx[kDies][mh::kChannels];
+  mh::ChannelModel model[kDies][mh::kChannels];
+  std::unique_ptr<mh::WireMonitor> wire[kDies];
+  std::vector<LatencySample> latencies;
+  FabricClock fabric[kDies];
+  std::mt19937_64 rng;
+  uint64_t words_corrupted[kDies] = {0, 0};
+  uint64_t fabric_edges[kDies] = {0, 0};
+  uint64_t ratio_loads[kDies] = {0, 0};
+  bool strict_nul_seq = true;
+  uint64_t last_progress = 0;
+
+ private:
+  struct PhyWord {
+    uint64_t due;
+    uint8_t bytes[mh::kFlitBytes];
+  };
+  struct ApbRequest {
+    bool write;
+    uint32_t addr;
+    uint32_t wdata;
+  };
+  struct ApbPort {
+    int state = 0;
+    std::deque<ApbRequest> queue;
+    bool pre_ready = false;
+    bool pre_slverr = false;
+    uint32_t pre_rdata = 0;
+    bool done = false;
+    uint32_t rdata = 0;
+    bool slverr = false;
+  };
+
+  void eval_all();
+  void pre_link();
+  void post_link();
+  void pre_fabric(int die);
+  void post_fabric(int die);
+  void pre_apb(int die);
+  void post_apb(int die);
+  void drive_tx(int die, int ch);
+  void new_message(int die, int ch);
+  mh::Msg rx_sample(int die, int ch) const;
+  bool tx_ready(int die, int ch) const;
+  void phy_capture(int die);
+  double uniform() { return std::uniform_real_distribution<double>(0.0, 1.0)(rng); }
+
+  BenchConfig cfg_;
+  VerilatedContext *ctx_;
+  std::unique_ptr<Vmh_d2d> dut_[kDies];
+  FreeClock apb_clock_[kDies];
+  ApbPort apb_[kDies];
+  std::deque<PhyWord> phy_[kDies];
+  uint64_t link_edge_ = 0;
+  uint64_t next_link_ = 0;
+  Rat now_;
+  bool failed_ = false;
+  std::string error_;
+  bool phy_up_ = false;
+  bool phy_drop_ = false;
+  uint64_t last_aimed_ = 0;
+  uint64_t phy_en_cycles_ = 0;
+  uint64_t words_sent_[kDies] = {0, 0};
+  bool ratio_load_pre_[kDies] = {false, false};
+  bool boundary_pre_[kDies] = {false, false};
+  bool in_reset_[kDies] = {true, true};
+};
+
+}  // namespace tb

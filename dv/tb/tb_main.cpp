@@ -1,0 +1,759 @@
+// Top-level tests of a die pair
+
+#include <algorithm>
+#include <cstdio>
+#include <fstream>
+#include <map>
+#include <sstream>
+
+#include "tb_bench.h"
+#include "mh_d2d_regs.h"
+#include "tb_regs.h"
+
+using mh::Rat;
+using tb::Bench;
+using tb::BenchConfig;
+
+namespace {
+
+const char *kDieName[tb::kDies] = {"A", "B"};
+const char *kChannelName[mh::kChannels] = {"msg", "axis"};
+
+// One test case file as ordered key and value pairs
+struct CaseFile {
+  std::vector<std::pair<std::string, std::string>> items;
+  std::map<std::string, std::string> last;
+
+  bool has(const std::string &key) const { return last.count(key) != 0; }
+  std::string get(const std::string &key, const std::string &fallback = "") const {
+    auto it = last.find(key);
+    return it == last.end() ? fallback : it->second;
+  }
+  double number(const std::string &key, double fallback) const {
+    return has(key) ? parse_number(get(key)) : fallback;
+  }
+  static double parse_number(const std::string &text) {
+    size_t slash = text.find('/');
+    if (slash == std::string::npos) return std::stod(text);
+    return std::stod(text.substr(0, slash)) / std::stod(text.substr(slash + 1));
+  }
+};
+
+bool read_case(const std::string &path, CaseFile &out) {
+  std::ifstream in(path);
+  if (!in) return false;
+  std::string line;
+  while (std::getline(in, line)) {
+    line = line.substr(0, line.find('#'));
+    size_t eq = line.find('=');
+    if (eq == std::string::npos) continue;
+    auto trim = [](std::string s) {
+      size_t a = s.find_first_not_of(" \t\r");
+      size_t b = s.find_last_not_of(" \t\r");
+      return a == std::string::npos ? std::string() : s.substr(a, b - a + 1);
+    };
+    std::string key = trim(line.substr(0, eq));
+    std::string value = trim(line.substr(eq + 1));
+    out.items.emplace_back(key, value);
+    out.last[key] = value;
+  }
+  return true;
+}
+
+bool parse_ratio(const std::string &text, int &p, int &q) {
+  return sscanf(text.c_str(), "%d/%d", &p, &q) == 2 && mh::ratio_legal(p, q);
+}
+
+// Apply port settings such as "msg.rate" or "b.axis.ready" in file order
+bool apply_traffic(const CaseFile &cf, Bench &bench) {
+  for (const auto &item : cf.items) {
+    std::string key = item.first;
+    int first_die = 0, last_die = tb::kDies - 1;
+    if (key.rfind("a.", 0) == 0 || key.rfind("b.", 0) == 0) {
+      first_die = last_die = key[0] == 'a' ? 0 : 1;
+      key = key.substr(2);
+    }
+    size_t dot = key.find('.');
+    if (dot == std::string::npos) continue;
+    std::string port = key.substr(0, dot);
+    std::string field = key.substr(dot + 1);
+    int ch = port == "msg" ? mh::kChMsg : port == "axis" ? mh::kChStr : -1;
+    if (ch < 0) continue;
+    for (int d = first_die; d <= last_die; d++) {
+      tb::TxSettings &tx = bench.tx[d][ch].cfg;
+      tb::RxSettings &rx = bench.rx[d][ch].cfg;
+      const std::string &v = item.second;
+      if (field == "rate") {
+        tx.rate = CaseFile::parse_number(v);
+        tx.enabled = tx.rate > 0.0;
+      } else if (field == "len") {
+        if (sscanf(v.c_str(), "%d-%d", &tx.len_min, &tx.len_max) != 2) return false;
+      } else if (field == "sparse") {
+        tx.sparse_rate = CaseFile::parse_number(v);
+      } else if (field == "null") {
+        tx.null_rate = CaseFile::parse_number(v);
+      } else if (field == "last") {
+        tx.last_rate = CaseFile::parse_number(v);
+      } else if (field == "ll_rate") {
+        tx.ll_rate = CaseFile::parse_number(v);
+      } else if (field == "ready") {
+        rx.ready_rate = CaseFile::parse_number(v);
+      } else {
+        printf("unknown case key %s\n", item.first.c_str());
+        return false;
+      }
+    }
+  }
+  return true;
+}
+
+std::vector<uint64_t> parse_list(const std::string &text) {
+  std::vector<uint64_t> out;
+  std::stringstream in(text);
+  std::string part;
+  while (std::getline(in, part, ',')) {
+    if (!part.empty()) out.push_back(std::stoull(part));
+  }
+  return out;
+}
+
+// Bring the link up and wait for the initial credits
+bool bring_up(Bench &bench) {
+  printf("  bring-up\n");
+  if (!bench.run_until([&] { return bench.link_active(); }, 5000, "both dies to go active")) {
+    return false;
+  }
+  printf("  link active at link cycle %llu\n", (unsigned long long)bench.link_cycle());
+  auto credited = [&] { return bench.credits_ready(); };
+  if (!bench.run_until(credited, 2000, "RX_CREDITS returned on every channel")) {
+    return false;
+  }
+  printf("  credits returned by link cycle %llu\n", (unsigned long long)bench.link_cycle());
+  return true;
+}
+
+// Read the ID and the counters when the case asks for it
+bool registers_at_start(const CaseFile &cf, Bench &bench) {
+  if (cf.number("check_id", 0) == 0) return true;
+  for (int d = 0; d < tb::kDies; d++) {
+    printf("  die %s ID\n", kDieName[d]);
+    if (!tb::check_id(bench, d)) return false;
+  }
+  return true;
+}
+
+bool registers_at_end(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
+  if (cf.number("check_counters", 0) == 0) return true;
+  bool error_free = cfg.corrupt_rate == 0.0 && cfg.corrupt_words[0].empty() &&
+                    cfg.corrupt_words[1].empty() && cfg.corrupt_split_tails == 0 &&
+                    cfg.corrupt_naks == 0;
+  printf("  counters\n");
+  if (!tb::check_counters(bench, error_free)) return false;
+
+  // Prove that a lost NAK was recovered by the replay timeout
+  if (cf.number("expect_timeouts", 0) == 0) return true;
+  uint64_t total = 0;
+  for (int d = 0; d < tb::kDies; d++) {
+    uint32_t value = 0;
+    if (!tb::read_reg(bench, d, MH_REG_CNT_TIMEOUT, value)) return false;
+    printf("  die %s replay timeouts %u\n", kDieName[d], value);
+    total += value;
+  }
+  if (total == 0) {
+    bench.fail("no replay timeout counted although NAKs were corrupted");
+    return false;
+  }
+  return true;
+}
+
+// Set weights and the low-latency class from the case file
+bool apply_registers(const CaseFile &cf, Bench &bench) {
+  for (int d = 0; d < tb::kDies; d++) {
+    std::string suffix = d == 0 ? "_a" : "_b";
+    if (cf.has("weights" + suffix)) {
+      int w0 = 0, w1 = 0;
+      if (sscanf(cf.get("weights" + suffix).c_str(), "%d %d", &w0, &w1) != 2) return false;
+      printf("  die %s weights %d %d\n", kDieName[d], w0, w1);
+      if (!tb::set_weights(bench, d, w0, w1)) return false;
+    }
+    if (cf.has("ll_class" + suffix)) {
+      int cls = std::stoi(cf.get("ll_class" + suffix));
+      printf("  die %s low-latency class %d\n", kDieName[d], cls);
+      bench.tx[d][mh::kChMsg].cfg.ll_class = cls;
+      if (!tb::set_low_latency(bench, d, true, cls)) return false;
+    }
+  }
+  return true;
+}
+
+// Latency checks shared by every test
+struct LatencyReport {
+  Rat min_seen{1000000}, max_seen{0};
+  size_t samples = 0;
+};
+
+bool check_latency(Bench &bench, const BenchConfig &cfg, bool check_repeat, int64_t phase_period,
+                   bool only_low_latency, LatencyReport &report) {
+  std::map<std::string, Rat> by_phase;
+  for (const tb::LatencySample &s : bench.latencies) {
+    if (only_low_latency && !s.low_latency) continue;
+    int a = 1 - s.die, b = s.die;
+    mh::LatencyBounds bound = mh::latency_bounds(cfg.p[a], cfg.q[a], cfg.p[b], cfg.q[b]);
+    std::string what = std::string("die ") + kDieName[a] + " to " + kDieName[b] + " " +
+                       kChannelName[s.channel] + " message " + std::to_string(s.id) +
+                       " accepted at t=" + s.accept.str() + ", valid after t=" + s.visible.str() +
+                       ": latency " + s.latency.str();
+    if (bound.requirement_ab < s.latency || bound.requirement_bb < s.latency) {
+      bench.fail(what + " exceeds the requirement's 8 link cycles plus 2 fabric cycles (" +
+                 bound.requirement_ab.str() + ", " + bound.requirement_bb.str() + ")");
+      return false;
+    }
+    if (!(s.latency < bound.specification)) {
+      bench.fail(what + " is not below the specified 8T + T_fabB = " + bound.specification.str());
+      return false;
+    }
+    report.samples++;
+    if (s.latency < report.min_seen) report.min_seen = s.latency;
+    if (report.max_seen < s.latency) report.max_seen = s.latency;
+
+    // Group repeated messages by direction, channel and phase
+    if (!check_repeat) continue;
+    Rat phase = mh::rat_mod(s.accept, phase_period);
+    std::string key = std::to_string(s.die) + ":" + std::to_string(s.channel) + ":" + phase.str();
+    auto it = by_phase.find(key);
+    if (it == by_phase.end()) {
+      by_phase[key] = s.latency;
+    } else if (it->second != s.latency) {
+      bench.fail(what + " differs from " + it->second.str() + " seen at the same phase " +
+                 phase.str());
+      return false;
+    }
+  }
+  return true;
+}
+
+// Test bodies
+
+bool test_traffic(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
+  if (!bring_up(bench) || !registers_at_start(cf, bench) || !apply_registers(cf, bench)) {
+    return false;
+  }
+
+  // Set up blocking windows: "die.port start end" relative to the traffic start
+  struct Window {
+    int die, ch;
+    uint64_t start, end;
+  };
+  std::vector<Window> windows;
+  for (const auto &item : cf.items) {
+    if (item.first != "block") continue;
+    char die = 0;
+    char port[8] = {};
+    unsigned long long start = 0, end = 0;
+    if (sscanf(item.second.c_str(), "%c.%7s %llu %llu", &die, port, &start, &end) != 4) {
+      bench.fail("bad block line: " + item.second);
+      return false;
+    }
+    windows.push_back(Window{die == 'a' ? 0 : 1, std::string(port) == "msg" ? 0 : 1, start, end});
+  }
+  uint64_t drop_start = UINT64_MAX, drop_end = 0;
+  if (cf.has("link_drop") &&
+      sscanf(cf.get("link_drop").c_str(), "%llu %llu", (unsigned long long *)&drop_start,
+             (unsigned long long *)&drop_end) != 2) {
+    bench.fail("bad link_drop line");
+    return false;
+  }
+  if (cf.has("link_drop")) bench.strict_nul_seq = false;
+
+  if (!apply_traffic(cf, bench)) {
+    bench.fail("bad traffic settings in the case file");
+    return false;
+  }
+  uint64_t cycles = uint64_t(cf.number("cycles", 10000));
+  uint64_t start = bench.link_cycle();
+  printf("  traffic for %llu link cycles\n", (unsigned long long)cycles);
+
+  // Full-rate probe of one port while the windows are closed
+  int full_die = -1, full_ch = -1;
+  if (cf.has("full_rate")) {
+    std::string f = cf.get("full_rate");
+    full_die = f[0] == 'a' ? 0 : 1;
+    full_ch = f.substr(2) == "msg" ? 0 : 1;
+  }
+  uint64_t probe_edges = 0, probe_accepts = 0;
+
+  // Measure the wire in the second half of the traffic
+  uint64_t mark = start + cycles / 2;
+  uint64_t words0[tb::kDies] = {}, beats0[tb::kDies] = {}, chan0[tb::kDies][2] = {};
+  for (uint64_t n = start; n < start + cycles && !bench.failed(); n++) {
+    uint64_t rel = n - start;
+    bool any_block = false;
+    for (const Window &w : windows) {
+      bool on = rel >= w.start && rel < w.end;
+      if (rel == w.start || rel == w.end) {
+        printf("  %s die %s %s at +%llu\n", rel == w.start ? "block" : "release", kDieName[w.die],
+               kChannelName[w.ch], (unsigned long long)rel);
+      }
+      bench.rx[w.die][w.ch].cfg.blocked = on;
+      any_block = any_block || (on && rel >= (w.start + w.end) / 2);
+    }
+    if (drop_end > 0) {
+      if (rel == drop_start) printf("  PHY link down at +%llu\n", (unsigned long long)rel);
+      if (rel == drop_end) printf("  PHY link back at +%llu\n", (unsigned long long)rel);
+      bench.drop_link(rel >= drop_start && rel < drop_end);
+    }
+    if (n == mark) {
+      for (int d = 0; d < tb::kDies; d++) {
+        words0[d] = bench.wire[d]->words;
+        beats0[d] = bench.wire[d]->data_beats;
+        for (int ch = 0; ch < 2; ch++) chan0[d][ch] = bench.wire[d]->channel_beats[ch];
+      }
+    }
+    uint64_t edges = full_die >= 0 ? bench.fabric_edges[full_die] : 0;
+    uint64_t accepts = full_die >= 0 ? bench.tx[full_die][full_ch].accepted : 0;
+    if (!bench.run_cycles(1)) return false;
+    if (any_block && full_die >= 0) {
+      probe_edges += bench.fabric_edges[full_die] - edges;
+      probe_accepts += bench.tx[full_die][full_ch].accepted - accepts;
+    }
+    if (n % 5000 == 0 && n != start) {
+      printf("  +%llu: %llu messages outstanding\n", (unsigned long long)rel,
+             (unsigned long long)bench.outstanding());
+    }
+  }
+
+  // Report the wire over the measured window
+  double efficiency[tb::kDies], share[tb::kDies];
+  for (int d = 0; d < tb::kDies; d++) {
+    uint64_t words = bench.wire[d]->words - words0[d];
+    uint64_t beats = bench.wire[d]->data_beats - beats0[d];
+    uint64_t msg = bench.wire[d]->channel_beats[0] - chan0[d][0];
+    efficiency[d] = words ? double(beats) / double(7 * words) : 0.0;
+    share[d] = beats ? double(msg) / double(beats) : 0.0;
+    printf("  die %s wire: %llu words, payload use %.4f, message share %.4f\n", kDieName[d],
+           (unsigned long long)words, efficiency[d], share[d]);
+  }
+
+  // Check the full-rate probe
+  if (full_die >= 0) {
+    double rate = probe_edges ? double(probe_accepts) / double(probe_edges) : 0.0;
+    double need = 0.95 * bench.tx[full_die][full_ch].cfg.rate;
+    printf("  die %s %s accept rate while blocked: %.4f (%llu of %llu fabric edges), need %.4f\n",
+           kDieName[full_die], kChannelName[full_ch], rate, (unsigned long long)probe_accepts,
+           (unsigned long long)probe_edges, need);
+    if (probe_edges == 0 || rate < need) {
+      bench.fail("the unblocked channel lost its rate while the other was blocked");
+      return false;
+    }
+  }
+
+  // Check throughput and weights
+  if (cf.has("min_efficiency")) {
+    double need = cf.number("min_efficiency", 0.0);
+    for (int d = 0; d < tb::kDies; d++) {
+      if (efficiency[d] < need) {
+        bench.fail(std::string("die ") + kDieName[d] + " payload use " +
+                   std::to_string(efficiency[d]) + " below " + std::to_string(need));
+        return false;
+      }
+    }
+  }
+  if (cf.has("msg_share")) {
+    double want = cf.number("msg_share", 0.5);
+    double tolerance = cf.number("share_tolerance", 0.03);
+    for (int d = 0; d < tb::kDies; d++) {
+      if (share[d] < want - tolerance || share[d] > want + tolerance) {
+        bench.fail(std::string("die ") + kDieName[d] + " message beat share " +
+                   std::to_string(share[d]) + ", expected " + std::to_string(want) + " +- " +
+                   std::to_string(tolerance));
+        return false;
+      }
+    }
+  }
+
+  // Drain and check that everything arrived
+  printf("  drain\n");
+  if (!bench.drain(uint64_t(cf.number("drain", 20000)))) return false;
+
+  // Check the low-latency class against the uncontended bound
+  if (cf.has("ll_class_a") || cf.has("ll_class_b")) {
+    LatencyReport report;
+    if (!check_latency(bench, cfg, false, 1, true, report)) return false;
+    if (report.samples == 0) {
+      bench.fail("no low-latency message was delivered");
+      return false;
+    }
+    printf("  low-latency messages: %zu, latency %s .. %s T\n", report.samples,
+           report.min_seen.str().c_str(), report.max_seen.str().c_str());
+  }
+  return registers_at_end(cf, cfg, bench);
+}
+
+// Send one message at a time and check its latency
+bool test_latency(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
+  if (!bring_up(bench) || !apply_traffic(cf, bench)) return false;
+  bench.stop_traffic();
+  int reps = int(cf.number("repeats", 3));
+  int max_phases = int(cf.number("phases", 16));
+  int64_t period = mh::lcm64(cfg.q[0], cfg.q[1]);
+
+  for (int d = 0; d < tb::kDies; d++) {
+    // List the accept phases of this die within one common period
+    std::vector<Rat> phases;
+    tb::FabricClock clock = bench.fabric[d];
+    int64_t edges = period * clock.p / clock.q;
+    for (int64_t i = 0; i < edges; i++) {
+      phases.push_back(mh::rat_mod(clock.next(), period));
+      clock.advance();
+    }
+    std::shuffle(phases.begin(), phases.end(), bench.rng);
+    if (int(phases.size()) > max_phases) phases.resize(size_t(max_phases));
+
+    for (int ch = 0; ch < mh::kChannels; ch++) {
+      printf("  die %s %s: %zu phases x %d repeats\n", kDieName[d], kChannelName[ch],
+             phases.size(), reps);
+      for (int r = 0; r < reps; r++) {
+        for (const Rat &phase : phases) {
+          // Offer the message for the target phase only
+          tb::TxPort &tp = bench.tx[d][ch];
+          tp.cfg.enabled = true;
+          tp.cfg.rate = 1.0;
+          tp.cfg.limit = tp.count + 1;
+          tp.cfg.phase_period = period;
+          tp.cfg.phase = phase;
+          uint64_t before = bench.rx[1 - d][ch].delivered;
+          auto arrived = [&] { return bench.rx[1 - d][ch].delivered > before; };
+          if (!bench.run_until(arrived, uint64_t(4 * period + 2000), "an isolated message")) {
+            return false;
+          }
+          tp.cfg.enabled = false;
+          bench.run_cycles(uint64_t(cf.number("gap", 40)));
+        }
+      }
+    }
+  }
+
+  LatencyReport report;
+  if (!check_latency(bench, cfg, true, period, false, report)) return false;
+  if (report.samples == 0) {
+    bench.fail("no isolated message was delivered");
+    return false;
+  }
+  printf("  %zu messages, latency %s .. %s T\n", report.samples, report.min_seen.str().c_str(),
+         report.max_seen.str().c_str());
+  return bench.drain(2000);
+}
+
+// Compare goodput with and without corruption under saturated traffic
+bool test_recovery(const CaseFile &cf, Bench &bench) {
+  if (!bring_up(bench) || !apply_traffic(cf, bench)) return false;
+  uint64_t cycles = uint64_t(cf.number("cycles", 30000));
+  double rate = cf.number("recovery_rate", 0.001);
+  double need = cf.number("min_goodput", 0.9);
+
+  // Measure new data beats per link cycle in one window after a warm-up
+  auto measure = [&](const char *what, double &goodput) {
+    if (!bench.run_cycles(2000)) return false;
+    uint64_t beats = bench.wire[0]->data_beats + bench.wire[1]->data_beats;
+    if (!bench.run_cycles(cycles)) return false;
+    beats = bench.wire[0]->data_beats + bench.wire[1]->data_beats - beats;
+    goodput = double(beats) / double(2 * cycles);
+    printf("  %s: %.4f new data beats per link cycle and direction\n", what, goodput);
+    return true;
+  };
+
+  double clean = 0.0, noisy = 0.0;
+  printf("  error-free window of %llu link cycles\n", (unsigned long long)cycles);
+  if (!measure("error-free", clean)) return false;
+  printf("  corrupting one word in %.0f\n", 1.0 / rate);
+  bench.set_corrupt_rate(rate);
+  bench.strict_nul_seq = false;
+  if (!measure("with corruption", noisy)) return false;
+  printf("  goodput ratio %.4f, need %.2f\n", clean > 0 ? noisy / clean : 0.0, need);
+  if (clean <= 0.0 || noisy < need * clean) {
+    bench.fail("goodput with corruption " + std::to_string(noisy) + " is below " +
+               std::to_string(need) + " of the error-free " + std::to_string(clean));
+    return false;
+  }
+  bench.set_corrupt_rate(0.0);
+  printf("  drain\n");
+  return bench.drain(uint64_t(cf.number("drain", 20000)));
+}
+
+// Change one die's ratio repeatedly under traffic and measure the stall
+bool test_ratio_change(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
+  if (!bring_up(bench) || !apply_registers(cf, bench) || !apply_traffic(cf, bench)) return false;
+  int die = cf.get("change_die", "a") == "a" ? 0 : 1;
+  std::vector<std::pair<int, int>> ratios;
+  std::stringstream list(cf.get("ratios", "7/8 1/1"));
+  std::string item;
+  while (list >> item) {
+    int p = 0, q = 0;
+    if (!parse_ratio(item, p, q)) {
+      bench.fail("bad ratio in the case file: " + item);
+      return false;
+    }
+    ratios.emplace_back(p, q);
+  }
+  int changes = int(cf.number("changes", 20));
+  Rat stall_limit(int64_t(cf.number("max_stall", 96)));
+  if (!bench.run_cycles(1000)) return false;
+
+  Rat worst;
+  for (int i = 0; i < changes; i++) {
+    int p = ratios[size_t(i) % ratios.size()].first;
+    int q = ratios[size_t(i) % ratios.size()].second;
+    Rat old_period(bench.fabric[die].q, bench.fabric[die].p);
+    uint64_t moved[2][mh::kChannels];
+    for (int ch = 0; ch < mh::kChannels; ch++) {
+      bench.tx[die][ch].max_gap = Rat(0);
+      bench.rx[die][ch].max_gap = Rat(0);
+      moved[0][ch] = bench.tx[die][ch].accepted;
+      moved[1][ch] = bench.rx[die][ch].delivered;
+    }
+
+    // Apply the ratio and wait for the clock generator to load it
+    printf("  change %d: die %s to %d/%d at link cycle %llu\n", i + 1, kDieName[die], p, q,
+           (unsigned long long)bench.link_cycle());
+    uint64_t loads = bench.ratio_loads[die];
+    if (!tb::apply_ratio(bench, die, p, q)) return false;
+    if (!bench.run_until([&] { return bench.ratio_loads[die] > loads; }, 3000, "the ratio load")) {
+      return false;
+    }
+    if (bench.fabric[die].p != p || bench.fabric[die].q != q) {
+      bench.fail("loaded ratio " + std::to_string(bench.fabric[die].p) + "/" +
+                 std::to_string(bench.fabric[die].q) + " instead of " + std::to_string(p) + "/" +
+                 std::to_string(q));
+      return false;
+    }
+    if (!bench.run_cycles(uint64_t(cf.number("settle", 600)))) return false;
+
+    // Check the longest gap on the die's ports, less one fabric period
+    Rat new_period(q, p);
+    Rat period = old_period < new_period ? new_period : old_period;
+    Rat change_worst;
+    for (int ch = 0; ch < mh::kChannels; ch++) {
+      Rat gaps[2] = {bench.tx[die][ch].max_gap, bench.rx[die][ch].max_gap};
+      const char *side[2] = {"transmit", "receive"};
+      bool idle[2] = {bench.tx[die][ch].accepted == moved[0][ch],
+                      bench.rx[die][ch].delivered == moved[1][ch]};
+      for (int s = 0; s < 2; s++) {
+        if (idle[s]) {
+          bench.fail(std::string("die ") + kDieName[die] + " " + kChannelName[ch] + " " +
+                     side[s] + " port moved nothing during the change, so no stall was measured");
+          return false;
+        }
+        Rat stall = gaps[s] - period;
+        if (worst < stall) worst = stall;
+        if (change_worst < stall) change_worst = stall;
+        if (stall_limit < stall) {
+          bench.fail(std::string("die ") + kDieName[die] + " " + kChannelName[ch] + " " + side[s] +
+                     " stalled for " + stall.str() + " link cycles in a ratio change, limit " +
+                     stall_limit.str());
+          return false;
+        }
+      }
+    }
+    printf("    longest stall %s link cycles\n", change_worst.str().c_str());
+  }
+  printf("  %d changes, longest stall %s link cycles\n", changes, worst.str().c_str());
+
+  printf("  drain\n");
+  if (!bench.drain(uint64_t(cf.number("drain", 20000)))) return false;
+  if (cf.number("check_credits", 0) != 0) {
+    if (!bench.run_cycles(300)) return false;
+    for (int d = 0; d < tb::kDies; d++) {
+      if (!tb::check_remote_credits(bench, d)) return false;
+    }
+  }
+  return registers_at_end(cf, cfg, bench);
+}
+
+// Refuse invalid ratios and writes while a change is pending
+bool test_ratio_refuse(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
+  if (!bring_up(bench) || !apply_traffic(cf, bench)) return false;
+  int die = cf.get("change_die", "a") == "a" ? 0 : 1;
+  std::stringstream list(cf.get("invalid", "2/4 16/32 0/1 9/8 1/5"));
+  std::string item;
+  uint32_t active = 0, err = 0;
+  if (!tb::read_reg(bench, die, MH_REG_RATIO_ACTIVE, active)) return false;
+
+  // Apply each invalid ratio and expect no load and the error bit
+  while (list >> item) {
+    int p = 0, q = 0;
+    if (sscanf(item.c_str(), "%d/%d", &p, &q) != 2) {
+      bench.fail("bad ratio in the case file: " + item);
+      return false;
+    }
+    printf("  die %s applies %d/%d\n", kDieName[die], p, q);
+    uint64_t loads = bench.ratio_loads[die];
+    if (!tb::apply_ratio(bench, die, p, q) || !bench.run_cycles(300)) return false;
+    uint32_t now_active = 0;
+    if (!tb::read_reg(bench, die, MH_REG_RATIO_ACTIVE, now_active)) return false;
+    if (!tb::read_reg(bench, die, MH_REG_ERR_STATUS, err)) return false;
+    if (bench.ratio_loads[die] != loads || now_active != active) {
+      bench.fail(item + " was loaded instead of refused");
+      return false;
+    }
+    if (!(err & MH_ERR_RATIO_MASK)) {
+      bench.fail(item + " was refused without the ERR_STATUS ratio error bit");
+      return false;
+    }
+    if (!tb::write_reg(bench, die, MH_REG_ERR_STATUS, MH_ERR_RATIO_MASK) ||
+        !tb::read_reg(bench, die, MH_REG_ERR_STATUS, err)) {
+      return false;
+    }
+    if (err & MH_ERR_RATIO_MASK) {
+      bench.fail("the ERR_STATUS ratio error bit did not clear on a write of one");
+      return false;
+    }
+  }
+
+  // Write the shadow ratio while a valid change is pending
+  int p = 0, q = 0;
+  parse_ratio(cf.get("valid", "7/8"), p, q);
+  printf("  die %s applies %d/%d and writes 9/8 while it is pending\n", kDieName[die], p, q);
+  uint64_t loads = bench.ratio_loads[die];
+  if (!tb::apply_ratio(bench, die, p, q)) return false;
+  if (!tb::write_reg(bench, die, MH_REG_RATIO_SHADOW, MH_RATIO(9, 8))) return false;
+  if (bench.ratio_loads[die] != loads) {
+    bench.fail("the change loaded before the shadow write, so the refusal was not exercised");
+    return false;
+  }
+  auto loaded = [&] { return bench.ratio_loads[die] > loads; };
+  if (!bench.run_until(loaded, 3000, "the pending ratio load")) {
+    return false;
+  }
+  if (bench.fabric[die].p != p || bench.fabric[die].q != q) {
+    bench.fail("a shadow write during the change altered the loaded ratio");
+    return false;
+  }
+  if (!tb::read_reg(bench, die, MH_REG_ERR_STATUS, err)) return false;
+  if (!(err & MH_ERR_RATIO_MASK)) {
+    bench.fail("the shadow write while pending was not flagged with the ratio error bit");
+    return false;
+  }
+  if (!bench.run_cycles(1000)) return false;
+  printf("  drain\n");
+  if (!bench.drain(20000)) return false;
+  return registers_at_end(cf, cfg, bench);
+}
+
+}  // namespace
+
+int main(int argc, char **argv) {
+  auto ctx = std::make_unique<VerilatedContext>();
+  ctx->commandArgs(argc, argv);
+  ctx->fatalOnError(false);
+
+  // Read the case
+  std::string path;
+  long long seed_override = -1;
+  for (int i = 1; i < argc; i++) {
+    std::string arg = argv[i];
+    if (arg.rfind("+seed=", 0) == 0) {
+      seed_override = std::stoll(arg.substr(6));
+    } else if (arg[0] != '+') {
+      path = arg;
+    }
+  }
+  CaseFile cf;
+  if (path.empty() || !read_case(path, cf)) {
+    printf("FAIL cannot read test case '%s'\n", path.c_str());
+    return 2;
+  }
+
+  // Refuse unknown keys so that a misspelt setting cannot weaken a test
+  static const char *kKeys[] = {
+      "name",          "test",          "ratio_a",       "ratio_b",        "phase_a",
+      "phase_b",       "delay",         "seed",          "cycles",         "reset_a",
+      "reset_b",       "watchdog",      "corrupt_rate",  "corrupt_a",      "corrupt_b",
+      "corrupt_split_tails", "corrupt_naks", "check_id", "check_counters", "expect_timeouts",
+      "block",         "full_rate",     "min_efficiency", "msg_share",     "share_tolerance",
+      "drain",         "weights_a",     "weights_b",     "ll_class_a",     "ll_class_b",
+      "repeats",       "phases",        "gap",           "link_drop",      "recovery_rate",
+      "min_goodput",   "change_die",    "ratios",        "changes",        "max_stall",
+      "settle",        "check_credits", "invalid",       "valid"};
+  for (const auto &item : cf.items) {
+    bool known = item.first.find('.') != std::string::npos;
+    for (const char *key : kKeys) known = known || item.first == key;
+    if (!known) {
+      printf("FAIL %s: unknown key '%s'\n", path.c_str(), item.first.c_str());
+      return 2;
+    }
+  }
+
+  BenchConfig cfg;
+  cfg.name = cf.get("name", path);
+  cfg.seed = seed_override >= 0 ? uint64_t(seed_override) : uint64_t(cf.number("seed", 1));
+  for (int d = 0; d < tb::kDies; d++) {
+    std::string suffix = d == 0 ? "_a" : "_b";
+    if (!parse_ratio(cf.get("ratio" + suffix, "1/1"), cfg.p[d], cfg.q[d])) {
+      printf("FAIL %s: illegal ratio%s\n", cfg.name.c_str(), suffix.c_str());
+      return 2;
+    }
+    cfg.phase[d] = int(cf.number("phase" + suffix, 0));
+    cfg.reset_cycles[d] = int(cf.number("reset" + suffix, 16));
+    cfg.corrupt_words[d] = parse_list(cf.get("corrupt" + suffix));
+  }
+  cfg.delay = int(cf.number("delay", 4));
+  cfg.corrupt_rate = cf.number("corrupt_rate", 0.0);
+  cfg.corrupt_split_tails = int(cf.number("corrupt_split_tails", 0));
+  cfg.corrupt_naks = int(cf.number("corrupt_naks", 0));
+  cfg.watchdog = uint64_t(cf.number("watchdog", 4000));
+  std::string test = cf.get("test", "traffic");
+  printf("RUN %s test=%s seed=%llu ratio=%d/%d:%d/%d phase=%d:%d D=%d\n", cfg.name.c_str(),
+         test.c_str(), (unsigned long long)cfg.seed, cfg.p[0], cfg.q[0], cfg.p[1], cfg.q[1],
+         cfg.phase[0], cfg.phase[1], cfg.delay);
+
+  Bench bench(cfg, ctx.get());
+  bench.strict_nul_seq = cfg.corrupt_rate == 0.0 && cfg.corrupt_words[0].empty() &&
+                         cfg.corrupt_words[1].empty() && cfg.corrupt_split_tails == 0 &&
+                         cfg.corrupt_naks == 0;
+
+  // Run the test body
+  bool ok = false;
+  if (test == "traffic") {
+    ok = test_traffic(cf, cfg, bench);
+  } else if (test == "latency") {
+    ok = test_latency(cf, cfg, bench);
+  } else if (test == "ratio_change") {
+    ok = test_ratio_change(cf, cfg, bench);
+  } else if (test == "ratio_refuse") {
+    ok = test_ratio_refuse(cf, cfg, bench);
+  } else if (test == "recovery") {
+    ok = test_recovery(cf, bench);
+  } else {
+    bench.fail("unknown test kind " + test);
+  }
+  ok = ok && !bench.failed();
+
+  // Summarize
+  uint64_t sent = 0, nulls = 0;
+  for (int d = 0; d < tb::kDies; d++) {
+    for (int ch = 0; ch < mh::kChannels; ch++) {
+      const mh::ChannelModel &m = bench.model[d][ch];
+      sent += m.accepted();
+      nulls += m.nulls_dropped();
+      printf("  die %s %s: %zu sent, %zu delivered, %llu null transfers dropped\n", kDieName[d],
+             kChannelName[ch], m.accepted(), m.delivered(), (unsigned long long)m.nulls_dropped());
+    }
+    const mh::WireMonitor &w = *bench.wire[d];
+    printf("  die %s wire: %llu words, %llu new flits, %llu replayed, %llu NUL, %llu INIT, "
+           "%llu NAK, %llu corrupted\n",
+           kDieName[d], (unsigned long long)w.words, (unsigned long long)w.new_flits,
+           (unsigned long long)w.replayed_flits, (unsigned long long)w.nul_words,
+           (unsigned long long)w.init_words, (unsigned long long)w.naks,
+           (unsigned long long)bench.words_corrupted[d]);
+  }
+  char head[200];
+  snprintf(head, sizeof head, "%s seed=%llu ratio=%d/%d:%d/%d D=%d link_cycles=%llu messages=%llu",
+           cfg.name.c_str(), (unsigned long long)cfg.seed, cfg.p[0], cfg.q[0], cfg.p[1], cfg.q[1],
+           cfg.delay, (unsigned long long)bench.link_cycle(), (unsigned long long)sent);
+  if (ok) {
+    printf("PASS %s\n", head);
+    return 0;
+  }
+  printf("FAIL %s: %s\n", head, bench.error().c_str());
+  return 1;
+}

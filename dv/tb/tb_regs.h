@@ -1,0 +1,18 @@
+// Register access for the top-level tests
+
+#pragma once
+
+#include "tb_bench.h"
+
+namespace tb {
+
+bool read_reg(Bench &bench, int die, uint32_t addr, uint32_t &value);
+bool write_reg(Bench &bench, int die, uint32_t addr, uint32_t value);
+bool check_id(Bench &bench, int die);
+bool set_weights(Bench &bench, int die, int message_weight, int stream_weight);
+bool set_low_latency(Bench &bench, int die, bool enable, int message_class);
+bool apply_ratio(Bench &bench, int die, int p, int q);
+bool check_counters(Bench &bench, bool error_free);
+bool check_remote_credits(Bench &bench, int die);
+
+}  // namespace tb
