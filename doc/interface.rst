@@ -1,0 +1,739 @@
+Moosehead-D2D interface specification
+======================================
+
+Moosehead-D2D is a die-to-die adapter. One instance, ``mh_d2d``, sits on each
+die, and two instances face each other through a 16-lane PHY. Each adapter
+carries two fabric channels across the link: a message channel for
+coherent-fabric messages of one to four 64-bit beats, and an AXI4-Stream
+channel. Both channels share 512-bit flits with a CRC-32, a go-back-N replay
+buffer and per-channel credits.
+
+Each die runs its fabric clock at a ratio p/q of the link clock that software
+sets at run time. Data crosses between the fabric and link clocks at scheduled
+instants only, through short lockstep crossings. There is no asynchronous FIFO
+and no synchronizer on the data path.
+
+This document specifies what you can observe at the ports and registers of one
+adapter and of a pair of adapters. Every number that verification needs is
+given here once.
+
+.. contents::
+   :local:
+   :depth: 1
+
+
+Clock domains
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 25 60
+
+   * - Domain
+     - Clock
+     - Contents
+   * - link
+     - ``i_lnk_clk``, 320 MHz
+     - Flit assembly and checking, replay, receive buffers, link control,
+       register file
+   * - fabric
+     - ``i_fab_clk``, p/q of the link clock
+     - The message port and the AXI4-Stream port
+   * - APB
+     - ``i_apb_clk``, unrelated
+     - The APB4 slave front end
+
+The link and fabric clocks come from one PLL and are ratioed-synchronous. The
+APB clock is asynchronous to both.
+
+.. code-block:: text
+
+    fabric domain                           link domain                                   PHY
+    msg port  --> mh_chan --> tx mh_xing --\
+    axis port --> mh_chan --> tx mh_xing ---> mh_pack --> mh_retry tx --> o_phy_tx_*
+    msg port  <-- mh_chan <-- rx mh_xing <-\
+    axis port <-- mh_chan <-- rx mh_xing <--- mh_unpack <-- mh_retry rx <-- mh_lctl <-- i_phy_rx_*
+                  mh_rseq: transfer enables for the four crossings
+                  mh_regs: APB4 registers and counters
+
+
+Ports
+-----
+
+All resets are synchronous and active low. A port is sampled and driven on the
+rising edge of the clock of its domain.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 6 8 10 52
+
+   * - Port
+     - Dir
+     - Width
+     - Domain
+     - Meaning
+   * - ``i_lnk_clk``
+     - in
+     - 1
+     - link
+     - Link clock, 320 MHz
+   * - ``i_lnk_rst_n``
+     - in
+     - 1
+     - link
+     - Link-domain reset
+   * - ``i_fab_clk``
+     - in
+     - 1
+     - fabric
+     - Fabric clock, p/q of the link clock
+   * - ``i_fab_rst_n``
+     - in
+     - 1
+     - fabric
+     - Fabric-domain reset
+   * - ``i_apb_clk``
+     - in
+     - 1
+     - APB
+     - APB clock
+   * - ``i_apb_rst_n``
+     - in
+     - 1
+     - APB
+     - APB-domain reset
+   * - ``i_lnk_sync``
+     - in
+     - 1
+     - link
+     - PLL sync, high during the first link cycle of every hyperperiod
+   * - ``o_ratio_p``, ``o_ratio_q``
+     - out
+     - 6, 6
+     - link
+     - Ratio requested from the clock generator, valid with ``o_ratio_load``
+   * - ``o_ratio_load``
+     - out
+     - 1
+     - link
+     - High in the last link cycle of a hyperperiod to load the new ratio
+   * - ``i_ratio_p``, ``i_ratio_q``
+     - in
+     - 6, 6
+     - link
+     - Ratio that the clock generator is running
+   * - ``i_msg_tx_valid``, ``o_msg_tx_ready``
+     - in, out
+     - 1, 1
+     - fabric
+     - Message transmit handshake
+   * - ``i_msg_tx_data``
+     - in
+     - 256
+     - fabric
+     - Message beats, beat 0 in bits [63:0]
+   * - ``i_msg_tx_len``
+     - in
+     - 2
+     - fabric
+     - Message length in beats minus one
+   * - ``o_msg_rx_valid``, ``i_msg_rx_ready``
+     - out, in
+     - 1, 1
+     - fabric
+     - Message receive handshake
+   * - ``o_msg_rx_data``, ``o_msg_rx_len``
+     - out
+     - 256, 2
+     - fabric
+     - Received message and its length in beats minus one
+   * - ``i_axis_tx_tvalid``, ``o_axis_tx_tready``
+     - in, out
+     - 1, 1
+     - fabric
+     - AXI4-Stream transmit handshake
+   * - ``i_axis_tx_tdata``, ``i_axis_tx_tkeep``, ``i_axis_tx_tlast``
+     - in
+     - 256, 4, 1
+     - fabric
+     - Transmit data, one TKEEP bit per 8-byte granule, TLAST
+   * - ``o_axis_rx_tvalid``, ``i_axis_rx_tready``
+     - out, in
+     - 1, 1
+     - fabric
+     - AXI4-Stream receive handshake
+   * - ``o_axis_rx_tdata``, ``o_axis_rx_tkeep``, ``o_axis_rx_tlast``
+     - out
+     - 256, 4, 1
+     - fabric
+     - Received data, TKEEP per granule, TLAST
+   * - ``o_phy_tx_data``, ``o_phy_tx_valid``
+     - out
+     - 512, 1
+     - link
+     - Transmit word and its valid, both from registers
+   * - ``i_phy_rx_data``, ``i_phy_rx_valid``
+     - in
+     - 512, 1
+     - link
+     - Receive word and its valid, registered on entry
+   * - ``o_phy_link_en``
+     - out
+     - 1
+     - link
+     - Request to bring the PHY link up
+   * - ``i_phy_link_up``
+     - in
+     - 1
+     - link
+     - The PHY link is up
+   * - ``i_apb_psel`` ... ``o_apb_pslverr``
+     - 
+     - 
+     - APB
+     - APB4 slave: PSEL, PENABLE, PWRITE, PADDR[11:0], PWDATA[31:0],
+       PSTRB[3:0], PPROT[2:0], PRDATA[31:0], PREADY, PSLVERR
+   * - ``o_irq``
+     - out
+     - 1
+     - link
+     - Interrupt, a level
+
+
+Fabric ports
+------------
+
+Message port
+~~~~~~~~~~~~
+
+A message is one to four 64-bit beats, transferred whole in one handshake on
+the 256-bit port. ``i_msg_tx_len`` gives the length in beats minus one, and
+beat b is in bits [64b+63:64b]. Beats above the length are ignored on
+transmit and are zero on receive. A transfer takes place at a fabric edge
+where valid and ready are both high. ``o_msg_tx_ready`` comes from a register
+and never depends on ``i_msg_tx_valid``.
+
+On receive, ``o_msg_rx_valid``, ``o_msg_rx_data`` and ``o_msg_rx_len`` come
+from registers. Once valid is high it stays high with stable data and length
+until the message is taken.
+
+The message class is bits [2:0] of beat 0. It travels as data. When the
+low-latency class is enabled, a message whose class equals the low-latency
+class register is sent ahead of queued stream beats (see Arbitration).
+
+AXI4-Stream port
+~~~~~~~~~~~~~~~~
+
+Every AXI4-Stream transfer is carried as one message made of its kept 8-byte
+granules. Null granules are removed and the kept granules are packed from
+granule 0 in their original order, which AXI4-Stream allows. The receiver
+presents TKEEP with the low n bits set for n kept granules, the granules
+above them zero, and the TLAST of the original transfer.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 10 35 35
+
+   * - TKEEP
+     - TLAST
+     - Carried as
+     - Presented by the far die
+   * - non-zero, n bits set
+     - 0 or 1
+     - one message of n beats
+     - TKEEP = low n bits set, packed TDATA, same TLAST
+   * - 0
+     - 1
+     - one-beat placeholder marked null
+     - TKEEP = 0, TDATA = 0, TLAST = 1
+   * - 0
+     - 0
+     - nothing; the transfer is accepted and dropped
+     - nothing; the null-drop counter counts it
+
+A dropped null transfer is accepted like any other transfer, so TREADY
+follows the same rules for it.
+
+Flow control
+~~~~~~~~~~~~
+
+A transmit port is ready only when the crossings are running, the channel is
+enabled, no ratio change is draining, and the channel holds a transmit-queue
+credit. There are TXQ_BEATS / 4 = 8 such credits per channel, one per
+message whatever its length. Ready can therefore drop after eight messages
+even when the link is idle, for the short time until the transmit queue has
+passed them on. A receive port can hold the consumer's ready low for as long
+as it likes. Nothing is lost, and the other channel keeps its full rate,
+because every buffer behind a port is protected by credits.
+
+
+Clocks, ratios and the sync pulse
+---------------------------------
+
+Time is counted in link periods T. The fabric clock runs at p/q of the link
+clock with p and q in lowest terms, 1/4 <= p/q <= 1 and q <= 32. A
+hyperperiod is q link cycles, and the fabric has exactly p edges in it. Link
+edge k (k = 0 .. q-1) of a hyperperiod and fabric edge j (j = 0 .. p-1) fall
+at kT and j(q/p)T, so a link edge and a fabric edge coincide at the start of
+every hyperperiod, the boundary.
+
+The PLL drives ``i_lnk_sync`` high during link cycle 0 of every hyperperiod.
+It rises just after the boundary edge and falls just after the next link
+edge. At 1/1 it is high all the time. After a link-domain reset the adapter
+issues no transfer until it sees the first sync pulse, and locks to it.
+Afterwards a sync pulse at any other phase, or a missing one, is a sync error.
+
+The clock generator follows this contract:
+
+- ``i_ratio_p`` and ``i_ratio_q`` report the ratio it runs, and change only at
+  a boundary.
+- When ``o_ratio_load`` is high at a link edge, that edge ends the last link
+  cycle of the hyperperiod, and the generator runs the ratio on
+  ``o_ratio_p`` and ``o_ratio_q`` from that boundary on.
+- The generator keeps its ratio through a link-domain reset. The sequencer
+  adopts ``i_ratio_p`` and ``i_ratio_q`` when the reset ends.
+
+Transfer schedule
+~~~~~~~~~~~~~~~~~
+
+Every fabric edge is a transfer slot in both directions. The sequencer pairs
+each fabric edge F with one link edge.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 45 25
+
+   * - Direction
+     - Link edge paired with fabric edge F
+     - Margin
+   * - fabric to link (transmit)
+     - the first link edge at or after F + T
+     - at least T, below 2T
+   * - link to fabric (receive)
+     - the last link edge at or before F - T
+     - at least T, below 2T
+
+A fabric edge lies in link cycle [k, k+1) exactly when a = kp mod q is 0 (the
+edge falls on link edge k) or a + p > q. The sequencer keeps a and k as
+running counts, so it needs no divider. There are exactly p link-side
+transfer enables of each kind per q link cycles, so every path between the
+link and fabric domains that carries data has a full link period, which is the
+timing constraint that static timing checks for the fabric clock.
+
+Each crossing is a ring of XING_SLOTS = 4 slots. The fabric side writes or
+reads the slot of fabric edge j, and the link side reads or writes the same
+slot at the paired link edge. Every slot carries its write index, and a
+reader ignores a slot that was not written for the index it expects. A
+crossing has no full or empty state. Flow control lives in the credits.
+
+The crossing latency is T in both directions when p = 1 (1/1, 1/2, 1/3 and
+1/4), because then every fabric edge falls on a link edge. Otherwise it is
+between T and 2T, and the register figures report 2 link cycles.
+
+
+Flit format
+-----------
+
+The PHY word is 512 bits, bytes 0 to 63, with byte k in bits [8k+7:8k].
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Bytes
+     - Bits
+     - Contents
+   * - 0 to 3
+     - [31:0]
+     - Header
+   * - 4 + 8i to 11 + 8i
+     - [32+64i+63:32+64i]
+     - Payload slot i (i = 0 .. 6), one 64-bit beat, little-endian
+   * - 60 to 63
+     - [511:480]
+     - CRC-32, little-endian
+
+The CRC is the IEEE 802.3 CRC-32 as zlib's ``crc32`` computes it over bytes 0
+to 59, byte 0 first (reflected polynomial 0xEDB88320, initial value and final
+XOR 0xFFFFFFFF).
+
+Header
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 12 56 20
+
+   * - Bits
+     - Field
+     - Meaning
+     - Replay
+   * - [5:0]
+     - fmt
+     - {n0[2:0], n1[2:0]}. If n0 + n1 <= 7 the flit is sequenced and carries
+       n0 message beats in slots 0 .. n0-1 and n1 stream beats in slots
+       n0 .. n0+n1-1. {7,7} is NUL and {7,6} is INIT. Other codes are
+       reserved.
+     - replayed
+   * - [11:6]
+     - seq
+     - Sequence number. In a NUL, the number that the next sequenced flit
+       from this side will carry.
+     - replayed
+   * - [17:12]
+     - ack
+     - The last sequence number received in order (expected minus one)
+     - fresh
+   * - [18]
+     - nak
+     - The flit after ack was lost
+     - fresh
+   * - [25:19]
+     - end
+     - One bit per slot, set on the last beat of a message
+     - replayed
+   * - [27:26]
+     - cred0
+     - Message-channel credits returned, 0 to 3 messages
+     - replayed
+   * - [29:28]
+     - cred1
+     - Stream-channel credits returned, 0 to 3 messages
+     - replayed
+   * - [31:30]
+     - scode
+     - End code of the one stream message that ends in this flit: 0 ends
+       without TLAST, 1 ends with TLAST, 2 is a null transfer with TLAST
+       whose single beat is a placeholder, 3 is reserved. 0 when no stream
+       message ends here.
+     - replayed
+
+Fresh fields are rewritten every time a flit is sent, including a replay, and
+the CRC is computed after them. A sequenced flit carries at most one stream
+message end. Unused slots, their end bits, and unused header fields are zero.
+A sequenced flit may carry no beat at all when it returns credits. A NUL
+carries only fmt, seq, ack and nak, with zero payload.
+
+INIT
+~~~~
+
+An INIT has a zero header apart from fmt, zero payload apart from slot 0, and
+a valid CRC. Slot 0 carries:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 20 65
+
+   * - Bits
+     - Field
+     - Meaning
+   * - [5:0]
+     - exp_seq
+     - The sequence number that the sender expects to receive next
+   * - [8]
+     - fresh
+     - The sender's link state was reset since its link was last active
+   * - [9]
+     - cleaned
+     - The sender has seen an INIT of this bring-up and has finished its
+       clean-up, so exp_seq is final
+
+
+Link protocol
+-------------
+
+Sequence numbers and acknowledgement
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Sequence numbers are 6 bits wide. A side may have at most 63 sequenced flits
+outstanding (sent and not yet acknowledged), and it keeps every outstanding
+flit in its 64-entry replay buffer. Every flit that it sends, NUL and replay
+included, carries the current ack and nak.
+
+A receiver keeps the sequence number it expects next, exp, and handles a word
+with ``i_phy_rx_valid`` high as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Received
+     - Action
+   * - bad CRC
+     - Discard. Count a CRC error. Send a NAK unless one was already sent in
+       this episode.
+   * - good CRC, reserved fmt
+     - Discard. Protocol error.
+   * - good INIT
+     - Handled by bring-up; no sequence processing.
+   * - good NUL or sequenced flit
+     - Apply its ack, then its nak.
+   * - sequenced, seq = exp, link active
+     - Accept: its beats enter the receive buffers and its credit returns
+       are applied. exp advances. Any NAK episode ends.
+   * - sequenced or NUL, (seq - exp) mod 64 in 1 .. 31
+     - A gap: flits were lost. Discard. Send a NAK unless one was already
+       sent in this episode.
+   * - sequenced or NUL, (seq - exp) mod 64 in 32 .. 63
+     - A duplicate from a replay. Discard silently.
+
+An ack is valid when (ack - acked) mod 64 is at most the number of
+outstanding flits, where acked is the last acknowledged sequence number. A
+valid ack frees the replay buffer up to it. Any other ack is a protocol error.
+
+Replay
+~~~~~~
+
+A side replays every outstanding flit, in order and back to back, starting at
+acked + 1:
+
+- when it receives a NAK (the NAK's ack is applied first),
+- when the oldest outstanding flit has waited REPLAY_TIMEOUT link cycles
+  without being acknowledged (the timer restarts when the ack advances and
+  when a replay starts), and
+- after a bring-up without a fresh side, from the far side's exp_seq.
+
+New flits wait until the replay is complete. A lost NAK is therefore
+recovered by the timeout. When the number of consecutive replays without any
+progress of the ack exceeds REPLAY_LIMIT, the side retrains the link.
+
+Credits
+~~~~~~~
+
+Each channel's receive buffer holds RX_BUF_BEATS = 128 beats. Remote credits
+count messages, RX_CREDITS = 32 per channel, and one credit covers a message
+of up to four beats. The sender spends a credit at a message's first beat.
+The receiver returns a credit when the message leaves its receive buffer, in
+the credit fields of its next sequenced flits, at most three per channel per
+flit. A flit is sequenced when it carries a beat or a credit return. Credit
+returns are replayed fields and are applied only when their flit is accepted
+in sequence, so every credit arrives exactly once.
+
+A side starts with no remote credits after its reset and after a fresh
+bring-up. The far side then returns its real free space, RX_CREDITS less the
+complete messages still held in its buffer, through the same credit fields.
+Credits returned beyond RX_CREDITS are a protocol error.
+
+Bring-up
+~~~~~~~~
+
+A side raises ``o_phy_link_en`` when the link-enable register is set, and
+waits for ``i_phy_link_up``. It then sends INIT words until it is active.
+Words received while ``i_phy_link_up`` is low are ignored.
+
+#. Each side sends INIT with its fresh flag and cleaned = 0.
+#. On the first good INIT of this bring-up, a side decides whether the
+   bring-up is fresh: it is fresh when either INIT so far carries fresh = 1
+   (its own or the far side's). A fresh bring-up cleans up at once (see
+   below). The side then sends INIT with cleaned = 1 and its exp_seq.
+#. A side that has cleaned up becomes active on a good INIT with cleaned = 1,
+   or on any good NUL or sequenced flit, because the far side sends those only
+   when it is active. Before its own clean-up it ignores them.
+#. A side that becomes active clears its fresh flag. Without a fresh
+   bring-up, it replays its outstanding flits from the far side's exp_seq.
+
+An active side ignores an INIT with cleaned = 1, which is a late copy from the
+same bring-up, and retrains on an INIT with cleaned = 0, which shows that the
+far side has started a new bring-up.
+
+The clean-up of a fresh bring-up is done once per bring-up:
+
+- the replay buffer is emptied and the discarded flits are counted as lost,
+- sequence numbers restart at 0 in both directions,
+- the unsent rest of a message whose first beat was already sent is dropped
+  and counted as lost,
+- receive-buffer beats of a message whose end never arrived are dropped and
+  counted as lost,
+- remote credits are set to zero, and the credits to return are set to the
+  real free space of the receive buffer.
+
+Messages that were complete in a receive buffer, and messages queued for
+transmit whose first beat was not yet sent, are kept.
+
+Retrain
+~~~~~~~
+
+A retrain drops ``o_phy_link_en`` for at least 64 link cycles and then repeats
+bring-up. Its causes are a fall of ``i_phy_link_up``, a software request, a
+protocol error and the replay limit. Flits waiting for replay survive a
+retrain unless the next bring-up is fresh. Nothing sequenced is sent while the
+link is not active.
+
+
+Data path timing
+----------------
+
+The adapter's uncontended latency is measured from the fabric edge on die A
+at which the first beat of a message is accepted to the fabric edge on die B
+after which that beat is valid on the port, minus the PHY delay of D link
+cycles. The path is as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Step
+     - Time
+   * - transmit crossing
+     - below 2T from the accepting fabric edge to the link edge that writes
+       the transmit queue
+   * - flit body register
+     - 1 link cycle
+   * - transmit word register
+     - 1 link cycle; the word is on ``o_phy_tx_data`` after this edge
+   * - PHY
+     - D link cycles
+   * - receive word register
+     - 1 link cycle
+   * - check and receive buffer write
+     - 1 link cycle
+   * - receive crossing, including the wait for its slot
+     - below T + T_fabB after the next link edge
+
+The bound is below 8T + T_fabB at every ratio pair, which meets both readings
+of the requirement's 8 link cycles plus 2 fabric cycles (8T + T_fabA + T_fabB
+and 8T + 2T_fabB) with at least one link period to spare. Repeated
+uncontended messages at one ratio pair and one sync phase see identical
+latency, because every step is a fixed schedule.
+
+Full rate at 7/8 on both channels needs a credit loop of about 2D + 12 link
+cycles to be covered by RX_CREDITS = 32, which holds for a PHY delay D of up
+to 12 link cycles. Beyond that the adapter still delivers everything, at a
+lower rate. Correctness is specified for D up to 32.
+
+
+Arbitration
+-----------
+
+Every link cycle the packer fills up to seven slots from the two channels'
+transmit queues. A channel may continue a message it has started, and may
+start a new message only while it holds a remote credit. Slots are shared by
+weighted round robin at beat granularity with the weights of the WEIGHTS
+register, and the arbitration is work-conserving, so a slot stays empty only
+when neither channel can fill it. The exact weighting rule is given in the
+design notes of ``mh_pack``; tests check the long-run share only.
+
+When the low-latency class is enabled and a message of that class is among
+the message channel's next beats, the message channel takes priority in the
+flit up to the end of that message. Messages are split across flits freely.
+
+
+Ratio change
+------------
+
+A ratio change is local to one die. Software writes the shadow ratio and then
+writes apply. An invalid ratio is refused with the ratio error bit set and the
+old ratio kept. A ratio is invalid when p = 0, p > q, q > 32, 4p < q, or p/q is
+not in lowest terms (2/4 and 16/32 are refused). A valid ratio is copied to the
+pending register, and only that copy is loaded. While a change is pending, a
+write to the shadow ratio and a second apply are refused with the ratio error
+bit.
+
+While the change is pending the adapter holds both transmit ports not ready and
+stops writing the receive crossings. Once every slot written before the hold
+has been read, the sequencer strobes ``o_ratio_load`` in the last link cycle of
+a hyperperiod, runs the new ratio from that boundary, and restarts the
+crossings there. The hold is then released and the pending register clears.
+The link keeps running throughout, and the receive buffers absorb what arrives.
+A change stalls a channel for at most 96 link cycles.
+
+
+Resets
+------
+
+Each domain has its own reset, and each can be reset alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 38 50
+
+   * - Reset
+     - Lost
+     - Rest of the adapter
+   * - link
+     - Replay buffer, transmit queues, receive buffers, link state, the
+       register file
+     - The transmit ports stop accepting, and accept again only once the
+       crossings have restarted at the running ratio. The far die sees a
+       fresh INIT and cleans up.
+   * - fabric
+     - The fabric-side receive buffers and the messages in the crossings
+     - The link side stops the crossings at once, holds delivery in its
+       receive buffers and keeps the link up. The crossings restart at the
+       first boundary after the reset ends.
+   * - APB
+     - An APB access in progress
+     - The register file keeps its contents. An access while the link domain
+       is in reset ends with PSLVERR.
+
+After any restart of the crossings, a side that spends a local credit starts
+with none, and the side that owns the buffer advertises its real free space.
+A port that is in reset, or whose link-side logic is in reset, never accepts a
+transfer. The known limits of the current design around resets are listed in
+the README.
+
+
+Errors
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Error
+     - Action
+     - Reported by
+   * - bad CRC
+     - discard, NAK once per episode
+     - CRC error counter, ERR_STATUS
+   * - reserved fmt with good CRC
+     - discard, retrain
+     - protocol error counter, ERR_STATUS
+   * - ack outside the window
+     - ignore the ack, retrain
+     - protocol error counter, ERR_STATUS
+   * - credits returned beyond RX_CREDITS
+     - clamp, retrain
+     - protocol error counter, ERR_STATUS
+   * - replay limit exceeded
+     - retrain
+     - retrain counter, ERR_STATUS
+   * - sync pulse at a wrong phase, or missing
+     - stop all transfers at once, relock on the next pulse, restart
+     - sync error counter, ERR_STATUS
+   * - invalid ratio, or a ratio write while one is pending
+     - refuse, keep the old values
+     - ERR_STATUS ratio error bit
+   * - APB access to an unmapped address or while the link domain is in reset
+     - no effect
+     - PSLVERR
+
+
+Simultaneous events
+-------------------
+
+Where two events meet on one resource in one cycle, the outcome is as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Events in the same cycle
+     - Outcome
+   * - credit return accepted, and a message start that spends a credit
+     - Both apply. A returned credit can be spent from the next cycle on.
+   * - message leaves the receive buffer, and a credit return is put into
+       an outgoing flit
+     - Both count. The new credit goes out in a later flit.
+   * - transmit queue written and read
+     - Both take place. A message written in a cycle is sent at the earliest
+       in the next flit body.
+   * - receive buffer written by an accepted flit, and a message leaving it
+     - Both take place. A message whose end arrives in a cycle leaves at the
+       earliest in the next cycle.
+   * - NAK received and replay timeout
+     - One replay starts, from the NAK's ack + 1. It counts as a NAK replay.
+   * - software retrain, PHY link drop, protocol error, replay limit
+     - One retrain.
+   * - a hardware event and a write-one-to-clear of the same status bit
+     - The bit stays set.
