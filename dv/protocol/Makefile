@@ -1,0 +1,7 @@
+# Link protocol models
+
+BUILD ?= ../../build/model
+
+.PHONY: all
+all:
+	./run_models.sh $(BUILD)
