@@ -283,6 +283,14 @@ edge. At 1/1 it is high all the time. After a link-domain reset the adapter
 issues no transfer until it sees the first sync pulse, and locks to it.
 Afterwards a sync pulse at any other phase, or a missing one, is a sync error.
 
+Once locked, the adapter checks every link cycle that ``i_lnk_sync`` is high
+exactly in link cycle 0 of each hyperperiod. On a mismatch it stops every
+link-side transfer from the next link edge, stops the fabric side within three
+fabric edges through a synchronizer, counts a sync error, and locks again on
+the next sync pulse. It does not drain on the old phase, because after a phase
+slip the old schedule no longer gives a full link period. Messages in the
+crossings at that moment may be lost.
+
 The clock generator follows this contract:
 
 - ``i_ratio_p`` and ``i_ratio_q`` report the ratio it runs, and change only at
@@ -479,7 +487,14 @@ with ``i_phy_rx_valid`` high as follows.
 
 An ack is valid when (ack - acked) mod 64 is at most the number of
 outstanding flits, where acked is the last acknowledged sequence number. A
-valid ack frees the replay buffer up to it. Any other ack is a protocol error.
+valid ack frees the replay buffer up to it. Any other ack is a protocol
+error, and the ack and nak of that word are ignored. With a full window, an ack
+of acked - 1 acknowledges all 63 flits.
+
+Acceptance, ack and nak handling and gap detection take place only while the
+link is active. CRC errors, INITs and reserved formats are reported in every
+state. The flit that makes a side active is therefore not accepted, and comes
+back through the NAK that the next flit's gap causes.
 
 Replay
 ~~~~~~
@@ -493,9 +508,28 @@ acked + 1:
   when a replay starts), and
 - after a bring-up without a fresh side, from the far side's exp_seq.
 
-New flits wait until the replay is complete. A lost NAK is therefore
-recovered by the timeout. When the number of consecutive replays without any
-progress of the ack exceeds REPLAY_LIMIT, the side retrains the link.
+New flits wait until the replay is complete. A replay starts in the link
+cycle after its trigger with one NUL, then sends one flit per link cycle and
+skips flits that are acknowledged meanwhile. A new trigger during a replay
+restarts it. When triggers meet, a clean-up wins over a bring-up replay, which
+wins over a NAK, which wins over the timeout. A lost NAK is recovered by the
+timeout.
+
+The timer runs only while flits are outstanding and the link is active, and a
+REPLAY_TIMEOUT of 0 is taken as 256. With a REPLAY_LIMIT of L, the (L+1)-th NAK
+or timeout replay since the ack last advanced still goes out and also starts a
+retrain.
+
+A NAK episode starts with a bad CRC or a gap while the link is active. It ends
+when the expected flit is accepted, at a clean-up, or when the link leaves the
+active state. A NAK that is still waiting to be sent when the expected flit
+arrives is dropped. The ack and nak in a word reflect the receive state at the
+start of the cycle in which the word is registered, so an accept shows up in
+the following word.
+
+A NUL carries the sequence number of the next sequenced flit: the replay start
+in the cycle of a bring-up replay request, the next replay flit during a replay,
+and the next new sequence number otherwise.
 
 Credits
 ~~~~~~~
@@ -550,14 +584,68 @@ The clean-up of a fresh bring-up is done once per bring-up:
 Messages that were complete in a receive buffer, and messages queued for
 transmit whose first beat was not yet sent, are kept.
 
+The link-enable output stays low for at least 64 link cycles after every drop,
+including the first enable after a link-domain reset. Clearing LINK_EN sends
+the link to the DOWN state at once and is not counted as a retrain.
+
 Retrain
 ~~~~~~~
 
 A retrain drops ``o_phy_link_en`` for at least 64 link cycles and then repeats
 bring-up. Its causes are a fall of ``i_phy_link_up``, a software request, a
-protocol error and the replay limit. Flits waiting for replay survive a
+protocol error and the replay limit. They act in the INIT, CLEANED and ACTIVE
+states. In WAIT_UP only a software request retrains, and in DOWN and RETRAIN
+none does. An INIT with cleaned = 0 received while active sends the link back
+to INIT without dropping ``o_phy_link_en``, and counts as a retrain. Flits waiting for replay survive a
 retrain unless the next bring-up is fresh. Nothing sequenced is sent while the
 link is not active.
+
+
+Model-checked rules
+~~~~~~~~~~~~~~~~~~~
+
+The replay, acknowledgement, credit and bring-up rules above were checked with
+two rumur models before the retry and link-control RTL was written (``make
+model``, outside CI). The message model has two link ends over two lossy
+channels, with sequence numbers modulo 4, a window of 3, a receive buffer of a
+few one-beat messages, at most one corrupted word and at most one link-domain
+reset or PHY link drop per run. The pipeline model follows the transmit and
+receive pipeline cycle by cycle (credit spend at the flit body, sequence number
+and replay-buffer write at the transmit word, acceptance with credit and ack
+application at the check stage). Both check delivery exactly once and in order,
+credits that never exceed the receive buffer, acks inside the window, and that
+no state meets a word it does not expect. Liveness is checked as "from every
+reachable state, all messages can be delivered once faults stop".
+
+The rules below were settled while writing the models.
+
+- Gap and duplicate distances scale with the modulus M: a flit shows a gap
+  when (seq - exp) mod M is 1 to M/2 - 1 and is a duplicate when it is M/2 to
+  M - 1, and the window is M - 1.
+- The replay request of a bring-up acts as an ack of the far side's exp_seq - 1
+  and is checked like any ack. With a full window it equals acked, which is
+  valid and means that every outstanding flit arrived. The first run of the
+  model rejected this case, and the top-level test with a full window before a
+  link drop covers it.
+- INIT carries no credits. A model variant in which INIT advertised free
+  credits lost one credit whenever a receive slot was freed between sending
+  the INIT and the clean-up. Credits therefore restart at zero and come back
+  through the ordinary credit fields.
+- A cleaned side has no remote credits until the far side is active and
+  returns them. The flits it discards in a later fresh bring-up carry only
+  credit returns, which the clean-up restores, so no message is lost when the
+  link drops during bring-up after one side went active.
+- The first good INIT of a bring-up moves a side from INIT to CLEANED, even
+  when it is marked cleaned, and a CLEANED side ignores INITs marked not
+  cleaned.
+
+The models leave out split messages, the crossings and ratio changes, more
+than one fault of each kind in one run, and liveness with two faults (about 20
+minutes at the current size). The message model's channels are one word deep
+and its replay limit is 1. The pipeline model corrupts only one direction and
+has a PHY delay of one cycle. An active side receiving an INIT marked not
+cleaned is unreachable in both models, because every drop flushes the
+channels.
 
 
 Data path timing
@@ -610,12 +698,24 @@ transmit queues. A channel may continue a message it has started, and may
 start a new message only while it holds a remote credit. Slots are shared by
 weighted round robin at beat granularity with the weights of the WEIGHTS
 register, and the arbitration is work-conserving, so a slot stays empty only
-when neither channel can fill it. The exact weighting rule is given in the
-design notes of ``mh_pack``; tests check the long-run share only.
+when neither channel can fill it. The weights w0 (message) and w1 (stream) are
+taken one link cycle after they are written, and a weight of 0 counts as 1.
 
-When the low-latency class is enabled and a message of that class is among
-the message channel's next beats, the message channel takes priority in the
-flit up to the end of that message. Messages are split across flits freely.
+The packer keeps a signed balance B, zero after reset. For each flit body, a0
+and a1 are the beats each channel can send: its queued beats up to seven,
+stopping before a message start without a remote credit and, for the stream
+channel, before a second message end. The message channel's share d is the
+largest n in 0 .. 7 with B + n(w0 + w1) - 7w0 <= 0. The flit then carries
+n0 = min(a0, max(d, need, 7 - a1)) message beats and n1 = min(a1, 7 - n0)
+stream beats, where need is the low-latency demand below (0 without one).
+Afterwards B grows by n0 w1 - n1 w0 and is clamped to plus or minus
+(w0 + w1). While both channels stay saturated, the message channel gets
+w0 / (w0 + w1) of the slots to within one beat.
+
+When the low-latency class is enabled and a message of that class has beats
+among the message channel's a0 sendable beats, need is the position just past
+the last such beat, so the message channel takes priority in the flit up to
+the end of that message. Messages are split across flits freely.
 
 
 Ratio change
@@ -666,11 +766,146 @@ Each domain has its own reset, and each can be reset alone.
      - The register file keeps its contents. An access while the link domain
        is in reset ends with PSLVERR.
 
+A link-domain reset of die X may lose the messages in X's transmit queues and
+replay buffer that die Y had not yet accepted, and Y's messages that had
+reached a flit but were not yet delivered to X's fabric port. Every other
+message arrives exactly once and in order.
+
 After any restart of the crossings, a side that spends a local credit starts
 with none, and the side that owns the buffer advertises its real free space.
 A port that is in reset, or whose link-side logic is in reset, never accepts a
 transfer. The known limits of the current design around resets are listed in
 the README.
+
+
+Registers
+---------
+
+The APB4 slave decodes a 4 KB space of 32-bit registers. Only whole words are
+decoded, so PADDR[1:0] is ignored, and PSTRB applies to every writable field.
+PPROT is accepted and ignored. An access to an unmapped word, a write to a
+read-only register, and any access while the link domain is in reset end with
+PSLVERR and change nothing. The register file sits in the link domain and is
+reached through a request and acknowledge handshake, so PREADY is low for a few
+cycles of both clocks on every access. After either side's reset, the two sides
+run a reset handshake before any access proceeds. An access that meets the APB
+side's own reset handshake waits with PREADY low, and an access while the link
+domain is in reset, or still in its handshake, ends with PSLVERR. An access cut
+short by an APB reset may or may not have been performed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 12 14 46
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x4D480100
+     - Identification
+   * - 0x004
+     - CTRL
+     - RW
+     - 0x00000031
+     - [0] LINK_EN, [1] RETRAIN (write 1 to request, reads 0), [5:4] CH_EN
+       (message, stream), [8] LL_EN
+   * - 0x008
+     - STATUS
+     - RO
+     - 
+     - [2:0] LINK_STATE (0 DOWN, 1 WAIT_UP, 2 INIT, 3 CLEANED, 4 ACTIVE,
+       5 RETRAIN), [4] PHY_UP, [5] LOCKED, [6] XING_RUN, [7] RATIO_PEND
+   * - 0x00C
+     - WEIGHTS
+     - RW
+     - 0x00000011
+     - [3:0] message weight, [7:4] stream weight
+   * - 0x010
+     - LL_CLASS
+     - RW
+     - 0
+     - [2:0] low-latency class
+   * - 0x014
+     - REPLAY_TIMEOUT
+     - RW
+     - 0x00000100
+     - [15:0] link cycles
+   * - 0x018
+     - REPLAY_LIMIT
+     - RW
+     - 0x00000008
+     - [7:0] replays without ack progress
+   * - 0x020
+     - RATIO_SHADOW
+     - RW
+     - 0x00000101
+     - [5:0] P, [13:8] Q
+   * - 0x024
+     - RATIO_APPLY
+     - WO
+     - 0
+     - [0] APPLY, write 1 to check the shadow ratio and make it pending
+   * - 0x028
+     - RATIO_PENDING
+     - RO
+     - 0x00000101
+     - [5:0] P, [13:8] Q, [31] VALID
+   * - 0x02C
+     - RATIO_ACTIVE
+     - RO
+     - 
+     - [5:0] P, [13:8] Q of the current hyperperiod
+   * - 0x030
+     - RATIO_ERR
+     - W1C
+     - 0
+     - [0] INVALID (a refused ratio), [1] BUSY (a write while a change was
+       pending)
+   * - 0x034
+     - XING_LAT
+     - RO
+     - 
+     - [1:0] transmit crossing, [9:8] receive crossing, worst case in link
+       cycles
+   * - 0x038
+     - REM_CRED
+     - RO
+     - 
+     - [5:0] message channel, [13:8] stream channel remote credits
+   * - 0x040
+     - IRQ_STATUS
+     - W1C
+     - 0
+     - [0] ERR, [1] LINK_UP, [2] LINK_DOWN, [3] RATIO_DONE
+   * - 0x044
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - [3:0] as IRQ_STATUS
+   * - 0x048
+     - ERR_STATUS
+     - W1C
+     - 0
+     - [0] CRC, [1] PROTO, [2] SYNC, [3] REPLAY_LIMIT, [4] RATIO
+   * - 0x100 to 0x134
+     - counters
+     - RW
+     - 0
+     - 32-bit saturating event counters, in this order: CRC_ERR, NAK_SENT,
+       NAK_RCVD, REPLAY, REPLAYED_FLIT, TIMEOUT, RETRAIN, SYNC_ERR, PROTO_ERR,
+       NULL_DROP, LOST_FLITS, LOST_MSG_MSG, LOST_MSG_STR, REPLAY_LIMIT. A write
+       loads the counter.
+
+``o_irq`` is high one link cycle after any bit is set in both IRQ_STATUS and
+IRQ_ENABLE. A counter written in the same cycle as its event loads the written
+value plus the event. LOST_FLITS adds the number of replay-buffer flits that a
+clean-up discards, and the LOST_MSG counters add the messages dropped by the
+packer and the unpacker of that channel. The C header ``sw/mh_d2d_regs.h``
+gives every offset, field and reset value.
 
 
 Errors
