@@ -4,6 +4,7 @@
 
 #include <zlib.h>
 
+#include <algorithm>
 #include <cstdio>
 #include <sstream>
 
@@ -210,24 +211,98 @@ void ChannelModel::accept(const Msg &m, const Rat &t) {
 
 std::string ChannelModel::deliver(const Msg &seen, Entry *entry_out) {
   if (delivered_ >= entries_.size()) return "message delivered that was never sent: " + seen.str();
-  const Entry &e = entries_[delivered_];
-  if (!(e.msg == seen)) {
-    return "message " + std::to_string(e.id) + " delivered wrong\n  expected " + e.msg.str() +
-           "\n  seen     " + seen.str();
+  if (!(entries_[delivered_].msg == seen)) {
+    size_t skipped = 0;
+    std::string err = skip(loss_, delivered_, seen, &skipped);
+    if (!err.empty()) return err;
+    lost_ += skipped;
   }
-  if (entry_out) *entry_out = e;
+  if (entry_out) *entry_out = entries_[delivered_];
   delivered_++;
+  if (loss_.open && loss_.limit_fixed && delivered_ >= loss_.limit) loss_.open = false;
   return "";
 }
 
 std::string ChannelModel::wire(const Msg &seen) {
   if (wired_ >= entries_.size()) return "message on the wire that was never sent: " + seen.str();
-  const Entry &e = entries_[wired_];
-  if (!(e.msg == seen)) {
-    return "message " + std::to_string(e.id) + " wrong on the wire\n  expected " + e.msg.str() +
-           "\n  seen     " + seen.str();
+  if (!(entries_[wired_].msg == seen)) {
+    size_t skipped = 0;
+    std::string err = skip(wire_loss_, wired_, seen, &skipped);
+    if (!err.empty()) return "on the wire, " + err;
   }
   wired_++;
+  if (wire_loss_.open && wire_loss_.limit_fixed && wired_ >= wire_loss_.limit) {
+    wire_loss_.open = false;
+  }
+  return "";
+}
+
+// Skip one run of lost messages to reach the message seen, within the window
+std::string ChannelModel::skip(LossWindow &window, size_t &next, const Msg &seen,
+                               size_t *skipped) {
+  const Entry &e = entries_[next];
+  std::string wrong = "message " + std::to_string(e.id) + " delivered wrong\n  expected " +
+                      e.msg.str() + "\n  seen     " + seen.str();
+  if (!window.open) return wrong;
+  if (next < window.keep) {
+    return wrong + "\n  message " + std::to_string(e.id) + " was accepted before " +
+           window.event + " and was not allowed to be lost";
+  }
+  size_t limit = window.limit_fixed ? window.limit : entries_.size();
+  size_t last = std::min(next + window.max_lost, limit);
+  for (size_t j = next + 1; j <= last && j < entries_.size(); j++) {
+    if (entries_[j].msg == seen) {
+      *skipped = j - next;
+      next = j;
+      window.open = false;
+      return "";
+    }
+  }
+  return wrong + "\n  and it is not a later message within the " +
+         std::to_string(window.max_lost) + " that " + window.event + " may lose";
+}
+
+void ChannelModel::open_loss(const std::string &event, size_t keep, size_t max_lost,
+                             bool fix_limit) {
+  loss_.open = true;
+  loss_.limit_fixed = fix_limit;
+  loss_.keep = keep;
+  loss_.limit = entries_.size();
+  loss_.max_lost = max_lost;
+  loss_.event = event;
+  wire_loss_ = loss_;
+  wire_loss_.keep = 0;
+  if (fix_limit && delivered_ >= loss_.limit) loss_.open = false;
+  if (fix_limit && wired_ >= wire_loss_.limit) wire_loss_.open = false;
+}
+
+// Fix the limit of a window at the messages accepted so far
+void ChannelModel::fix_loss_limit() {
+  for (LossWindow *window : {&loss_, &wire_loss_}) {
+    if (window->limit_fixed) continue;
+    window->limit_fixed = true;
+    window->limit = entries_.size();
+  }
+  if (delivered_ >= loss_.limit) loss_.open = false;
+  if (wired_ >= wire_loss_.limit) wire_loss_.open = false;
+}
+
+// Count messages still missing when the traffic has ended as lost, if the window allows it
+std::string ChannelModel::close_loss() {
+  size_t missing = entries_.size() - delivered_;
+  if (missing == 0) {
+    loss_.open = false;
+    return "";
+  }
+  size_t limit = loss_.limit_fixed ? loss_.limit : entries_.size();
+  if (!loss_.open || delivered_ < loss_.keep || entries_.size() > limit ||
+      missing > loss_.max_lost) {
+    return std::to_string(missing) + " messages never delivered, from message " +
+           std::to_string(entries_[delivered_].id);
+  }
+  lost_ += missing;
+  delivered_ = entries_.size();
+  loss_.open = false;
   return "";
 }
 
@@ -237,6 +312,20 @@ void WireMonitor::reset_seq() {
   next_seq_ = 0;
   ack_seen_ = kSeqMod - 1;
   sent_valid_.fill(false);
+  last_replayed_ = false;
+  last_seq_ = -1;
+}
+
+// Restart sequence numbers and credits after a fresh bring-up, dropping unfinished messages
+void WireMonitor::rebase() {
+  reset_seq();
+  for (int ch = 0; ch < kChannels; ch++) {
+    if (!partial_[ch].empty()) model_[ch]->drop_wire_partial();
+    partial_[ch].clear();
+    returned[ch] = 0;
+    started[ch] = 0;
+  }
+  fresh_rebases++;
 }
 
 std::string WireMonitor::take_beat(int ch, uint64_t beat, bool end, int scode) {
@@ -265,13 +354,25 @@ std::string WireMonitor::word(const Flit &f, WireMonitor &reverse, bool strict_n
   words++;
   split_tail = false;
 
-  // Follow bring-up
+  // Follow bring-up, and note whether it is fresh
   if (f.init()) {
     init_words++;
-    if (active_seen && !f.init_cleaned() && f.init_fresh()) {
-      return "fresh INIT after the link was active, in a test without a link reset";
+    last_replayed_ = false;
+    if (active_seen && !bringing_up) {
+      bringing_up = true;
+      fresh_bring_up = false;
+    }
+    if (f.init_fresh()) {
+      if (active_seen && uint64_t(fresh_allowed) <= fresh_rebases) {
+        return "fresh INIT after the link was active, without a link reset of this die";
+      }
+      fresh_bring_up = true;
     }
     return "";
+  }
+  if (bringing_up) {
+    bringing_up = false;
+    if (fresh_bring_up || reverse.fresh_bring_up) rebase();
   }
   active_seen = true;
 
@@ -288,6 +389,7 @@ std::string WireMonitor::word(const Flit &f, WireMonitor &reverse, bool strict_n
 
   if (f.nul()) {
     nul_words++;
+    last_replayed_ = false;
     if (strict_nul_seq && f.seq != next_seq_) {
       return "NUL seq " + std::to_string(f.seq) + ", next sequenced flit is " +
              std::to_string(next_seq_);
@@ -311,11 +413,18 @@ std::string WireMonitor::word(const Flit &f, WireMonitor &reverse, bool strict_n
              "  first  " + flit_str(first) + "\n  replay " + flit_str(f);
     }
     replayed_flits++;
+    bool continued = last_replayed_ && f.seq == (last_seq_ + 1) % kSeqMod;
+    if (!continued) replays++;
+    if (continued && f.seq == 0) wrap_replays++;
+    last_replayed_ = true;
+    last_seq_ = f.seq;
     return "";
   }
 
   // Take a new flit
   new_flits++;
+  last_replayed_ = false;
+  last_seq_ = f.seq;
   sent_[f.seq] = f;
   sent_valid_[f.seq] = true;
   next_seq_ = (next_seq_ + 1) % kSeqMod;

@@ -86,21 +86,48 @@ class ChannelModel {
     uint64_t id = 0;
   };
 
+  // Messages that an event may lose: one contiguous run of at most max_lost
+  // messages, none accepted at or after index limit, none before index keep.
+  // Until the limit is fixed, messages accepted later may be lost too.
+  struct LossWindow {
+    bool open = false;
+    bool limit_fixed = true;
+    size_t keep = 0;
+    size_t limit = 0;
+    size_t max_lost = 0;
+    std::string event;
+  };
+
   void accept(const Msg &m, const Rat &t);
   std::string deliver(const Msg &seen, Entry *entry_out);
   std::string wire(const Msg &seen);
   void drop_null() { nulls_dropped_++; }
+  void open_loss(const std::string &event, size_t keep, size_t max_lost, bool fix_limit = true);
+  void fix_loss_limit();
+  void drop_wire_partial() { wired_partial_dropped_++; }
+  std::string close_loss();
   size_t undelivered() const { return entries_.size() - delivered_; }
   size_t unsent_on_wire() const { return entries_.size() - wired_; }
   size_t accepted() const { return entries_.size(); }
-  size_t delivered() const { return delivered_; }
+  size_t delivered() const { return delivered_ - lost_; }
+  size_t delivered_index() const { return delivered_; }
+  size_t wired_index() const { return wired_; }
+  size_t lost() const { return lost_; }
+  bool loss_open() const { return loss_.open; }
   uint64_t nulls_dropped() const { return nulls_dropped_; }
+  uint64_t wire_partials_dropped() const { return wired_partial_dropped_; }
 
  private:
+  std::string skip(LossWindow &window, size_t &next, const Msg &seen, size_t *skipped);
+
   std::vector<Entry> entries_;
   size_t delivered_ = 0;
   size_t wired_ = 0;
+  size_t lost_ = 0;
   uint64_t nulls_dropped_ = 0;
+  uint64_t wired_partial_dropped_ = 0;
+  LossWindow loss_;
+  LossWindow wire_loss_;
 };
 
 // Flits seen on the wire in one direction, from the sending side
@@ -109,8 +136,18 @@ class WireMonitor {
   WireMonitor(ChannelModel *msg, ChannelModel *str) : model_{msg, str} {}
   std::string word(const Flit &f, WireMonitor &reverse, bool strict_nul_seq);
   void reset_seq();
+  bool partial_open(int ch) const { return !partial_[ch].empty(); }
+  int next_seq() const { return next_seq_; }
+
+  // Link resets that the test has issued allow a fresh INIT after activity
+  int fresh_allowed = 0;
 
   bool active_seen = false;
+  bool bringing_up = false;
+  bool fresh_bring_up = false;
+  uint64_t fresh_rebases = 0;
+  uint64_t replays = 0;
+  uint64_t wrap_replays = 0;
   bool split_tail = false;
   bool sequenced_seen = false;
   uint64_t words = 0;
@@ -127,7 +164,11 @@ class WireMonitor {
  private:
   std::string take_beat(int ch, uint64_t beat, bool end, int scode);
 
+  void rebase();
+
   ChannelModel *model_[kChannels];
+  bool last_replayed_ = false;
+  int last_seq_ = -1;
   int next_seq_ = 0;
   int ack_seen_ = kSeqMod - 1;
   std::array<Flit, kSeqMod> sent_{};

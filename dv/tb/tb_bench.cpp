@@ -7,7 +7,12 @@
 
 namespace tb {
 
+const char *const kDomainName[kDomains] = {"link", "fabric", "APB"};
+
 namespace {
+
+// Far enough in the future to stand for never
+const Rat kNever(int64_t(1) << 40);
 
 const char *kDieName[kDies] = {"A", "B"};
 const char *kChannelName[mh::kChannels] = {"msg", "axis"};
@@ -48,6 +53,11 @@ Bench::Bench(const BenchConfig &cfg, VerilatedContext *ctx) : cfg_(cfg), ctx_(ct
     fc.q = cfg_.q[d];
     fc.start = (cfg_.phase[d] % fc.q) - fc.q;
     while (fc.next() < Rat(0)) fc.advance();
+
+    // Hold every domain in reset for its set time, and accept nothing before the first sync
+    for (int k = 0; k < kDomains; k++) reset_until_[d][k] = uint64_t(cfg_.reset_cycles[d]);
+    link_reset_from_[d] = Rat(0);
+    link_reset_to_[d] = kNever;
   }
 
   // Use APB clocks unrelated to the link clock and to each other
@@ -226,11 +236,29 @@ void Bench::pre_link() {
 }
 
 void Bench::post_link() {
-  // Release the link resets
+  // Release a link reset that has run its time, then apply a requested one
   for (int d = 0; d < kDies; d++) {
-    if (in_reset_[d] && link_edge_ >= uint64_t(cfg_.reset_cycles[d])) {
+    if (in_reset_[d] && link_edge_ >= reset_until_[d][kLink]) {
       dut_[d]->i_lnk_rst_n = 1;
       in_reset_[d] = false;
+      reset_on_[d][kLink] = false;
+      if (resets_applied_[d][kLink] > 0) {
+        printf("  die %s link reset released at link cycle %llu\n", kDieName[d],
+               (unsigned long long)link_edge_);
+      }
+    }
+    if (reset_request_[d][kLink]) {
+      reset_request_[d][kLink] = false;
+      dut_[d]->i_lnk_rst_n = 0;
+      in_reset_[d] = true;
+      reset_on_[d][kLink] = true;
+      resets_applied_[d][kLink]++;
+      link_reset_from_[d] = Rat(int64_t(link_edge_) + 1);
+      link_reset_to_[d] = kNever;
+      await_sync_[d] = true;
+      wire[d]->fresh_allowed++;
+      printf("  die %s link reset at link cycle %llu until %llu\n", kDieName[d],
+             (unsigned long long)link_edge_, (unsigned long long)reset_until_[d][kLink]);
     }
   }
 
@@ -258,18 +286,39 @@ void Bench::post_link() {
         t.i_phy_rx_data[k] =
             uint32_t(b[0]) | uint32_t(b[1]) << 8 | uint32_t(b[2]) << 16 | uint32_t(b[3]) << 24;
       }
-      phy_[d].pop_front();
       valid = up;
+      if (valid && w.corrupt) crc_bad_received[d]++;
+      if (valid && !w.corrupt && w.nak) nak_received[d]++;
+      phy_[d].pop_front();
     }
     t.i_phy_rx_valid = valid;
     t.i_phy_link_up = up;
   }
 
-  // Raise sync for link cycle 0 and report the running ratio
+  // Raise sync for link cycle 0, unless a fault moves it one cycle later or drops it
   for (int d = 0; d < kDies; d++) {
-    dut_[d]->i_lnk_sync = boundary_pre_[d];
+    bool pulse = boundary_pre_[d];
+    if (sync_late_[d]) {
+      pulse = true;
+      sync_late_[d] = false;
+    }
+    if (boundary_pre_[d] && sync_fault_[d] != kSyncNone && !in_reset_[d]) {
+      pulse = false;
+      sync_late_[d] = sync_fault_[d] == kSyncLate;
+      sync_fault_at_[d] = link_edge_;
+      printf("  die %s sync pulse %s at link cycle %llu\n", kDieName[d],
+             sync_late_[d] ? "one cycle late" : "missing", (unsigned long long)link_edge_);
+      sync_fault_[d] = kSyncNone;
+    }
+    dut_[d]->i_lnk_sync = pulse;
     dut_[d]->i_ratio_p = fabric[d].p;
     dut_[d]->i_ratio_q = fabric[d].q;
+
+    // The adapter may accept again only after it has seen the first pulse out of reset
+    if (pulse && !in_reset_[d] && await_sync_[d]) {
+      await_sync_[d] = false;
+      link_reset_to_[d] = Rat(int64_t(link_edge_) + 1);
+    }
   }
 
   // Stop a hung test
@@ -300,36 +349,21 @@ void Bench::phy_capture(int d) {
     return;
   }
   mh::Flit f = mh::flit_decode(w.bytes);
+  uint64_t new_before = wire[d]->new_flits;
   std::string err = mh::flit_check(f);
   if (err.empty()) err = wire[d]->word(f, *wire[1 - d], strict_nul_seq);
   if (!err.empty()) {
     fail(prefix + err + "\n  " + mh::flit_str(f));
     return;
   }
+  bool new_flit = wire[d]->new_flits > new_before;
   if (!phy_up_) return;
 
-  // Corrupt the word at the set rate or index, and never let it pass the CRC
+  // Corrupt the word when the case asks for it, and never let it pass the CRC
   words_sent_[d]++;
-  bool corrupt = cfg_.corrupt_rate > 0.0 && uniform() < cfg_.corrupt_rate;
-  const std::vector<uint64_t> &chosen = cfg_.corrupt_words[d];
-  corrupt = corrupt || std::find(chosen.begin(), chosen.end(), words_sent_[d]) != chosen.end();
-
-  // Aim at the tail of a split message and at a NAK when asked
-  bool spaced = link_edge_ >= last_aimed_ + 500;
-  if (!corrupt && spaced && cfg_.corrupt_split_tails > 0 && wire[d]->split_tail) {
-    cfg_.corrupt_split_tails--;
-    last_aimed_ = link_edge_;
-    corrupt = true;
-    printf("  corrupting a split message tail from die %s at link cycle %llu\n", kDieName[d],
-           (unsigned long long)link_edge_);
-  }
-  if (!corrupt && cfg_.corrupt_naks > 0 && f.nak && link_edge_ != last_aimed_) {
-    cfg_.corrupt_naks--;
-    corrupt = true;
-    printf("  corrupting a NAK from die %s at link cycle %llu\n", kDieName[d],
-           (unsigned long long)link_edge_);
-  }
-  if (corrupt) {
+  w.nak = f.nak;
+  w.corrupt = corrupt_word(d, f, new_flit);
+  if (w.corrupt) {
     do {
       int flips = 1 + int(rng() % 3);
       for (int i = 0; i < flips; i++) {
@@ -340,6 +374,63 @@ void Bench::phy_capture(int d) {
     words_corrupted[d]++;
   }
   phy_[1 - d].push_back(w);
+}
+
+// Pick the words to corrupt: at a rate, by index, or aimed at a chosen kind of word
+bool Bench::corrupt_word(int d, const mh::Flit &f, bool new_flit) {
+  if (cfg_.corrupt_rate > 0.0 && uniform() < cfg_.corrupt_rate) return true;
+  const std::vector<uint64_t> &chosen = cfg_.corrupt_words[d];
+  if (std::find(chosen.begin(), chosen.end(), words_sent_[d]) != chosen.end()) return true;
+
+  // Aim at INIT words during bring-up
+  if (f.init() && cfg_.corrupt_inits[d] > 0) {
+    cfg_.corrupt_inits[d]--;
+    inits_corrupted[d]++;
+    printf("  corrupting an INIT from die %s at link cycle %llu\n", kDieName[d],
+           (unsigned long long)link_edge_);
+    return true;
+  }
+
+  // Aim at the last sequence number before the wrap, spaced to let each replay finish
+  bool spaced = link_edge_ >= last_aimed_ + 500;
+  if (spaced && new_flit && f.seq == mh::kSeqMod - 1 && cfg_.corrupt_wraps > 0) {
+    cfg_.corrupt_wraps--;
+    wraps_corrupted[d]++;
+    last_aimed_ = link_edge_;
+    printf("  corrupting seq 63 from die %s at link cycle %llu\n", kDieName[d],
+           (unsigned long long)link_edge_);
+    return true;
+  }
+
+  // Aim at the tail of a split message and at a NAK
+  if (spaced && cfg_.corrupt_split_tails > 0 && wire[d]->split_tail) {
+    cfg_.corrupt_split_tails--;
+    last_aimed_ = link_edge_;
+    printf("  corrupting a split message tail from die %s at link cycle %llu\n", kDieName[d],
+           (unsigned long long)link_edge_);
+    return true;
+  }
+  if (cfg_.corrupt_naks > 0 && f.nak && link_edge_ != last_aimed_) {
+    cfg_.corrupt_naks--;
+    printf("  corrupting a NAK from die %s at link cycle %llu\n", kDieName[d],
+           (unsigned long long)link_edge_);
+    return true;
+  }
+  return false;
+}
+
+// Resets and deferred checks
+
+void Bench::reset(int die, Domain domain, uint64_t link_cycles) {
+  reset_request_[die][domain] = true;
+  reset_until_[die][domain] = link_edge_ + link_cycles;
+}
+
+void Bench::violation(const std::string &what) {
+  char where[64];
+  snprintf(where, sizeof where, "link cycle %llu: ", (unsigned long long)link_edge_);
+  if (violations_.size() < 20) printf("VIOLATION %s%s\n", where, what.c_str());
+  violations_.push_back(where + what);
 }
 
 // Fabric ports
@@ -373,9 +464,15 @@ mh::Msg Bench::rx_sample(int d, int ch) const {
 void Bench::pre_fabric(int d) {
   const Vmh_d2d &t = *dut_[d];
   bool in_reset = !t.i_fab_rst_n;
+  bool link_held = link_reset_from_[d] <= now_ && now_ <= link_reset_to_[d];
   for (int ch = 0; ch < mh::kChannels; ch++) {
     TxPort &tp = tx[d][ch];
     tp.fire = tp.valid && tx_ready(d, ch) && !in_reset;
+    if (tp.fire && link_held) {
+      violation(std::string("die ") + kDieName[d] + " " + kChannelName[ch] +
+                " port accepted a transfer at t=" + now_.str() +
+                " while its link domain was in reset or before the first sync pulse after it");
+    }
     RxPort &rp = rx[d][ch];
     rp.pre_valid = !in_reset && (ch == mh::kChMsg ? t.o_msg_rx_valid : t.o_axis_rx_tvalid);
     rp.fire = rp.pre_valid && rp.ready;
@@ -385,8 +482,38 @@ void Bench::pre_fabric(int d) {
 
 void Bench::post_fabric(int d) {
   Vmh_d2d &t = *dut_[d];
-  if (!t.i_fab_rst_n) {
-    if (link_edge_ >= uint64_t(cfg_.reset_cycles[d])) t.i_fab_rst_n = 1;
+
+  // Apply a requested fabric reset
+  if (reset_request_[d][kFabric]) {
+    reset_request_[d][kFabric] = false;
+    reset_on_[d][kFabric] = true;
+    resets_applied_[d][kFabric]++;
+    t.i_fab_rst_n = 0;
+    printf("  die %s fabric reset at link cycle %llu until %llu\n", kDieName[d],
+           (unsigned long long)link_edge_, (unsigned long long)reset_until_[d][kFabric]);
+  }
+
+  // Hold an access on every port through the reset, so the first edge out of it sees one
+  if (reset_on_[d][kFabric]) {
+    if (link_edge_ >= reset_until_[d][kFabric]) {
+      t.i_fab_rst_n = 1;
+      reset_on_[d][kFabric] = false;
+      if (resets_applied_[d][kFabric] > 0) {
+        printf("  die %s fabric reset released at link cycle %llu\n", kDieName[d],
+               (unsigned long long)link_edge_);
+      }
+    }
+    for (int ch = 0; ch < mh::kChannels; ch++) {
+      TxPort &tp = tx[d][ch];
+      if (!tp.valid && tp.cfg.enabled && tp.count < tp.cfg.limit) {
+        new_message(d, ch);
+        tp.valid = true;
+      }
+      drive_tx(d, ch);
+      rx[d][ch].ready = true;
+    }
+    t.i_msg_rx_ready = rx[d][mh::kChMsg].ready;
+    t.i_axis_rx_tready = rx[d][mh::kChStr].ready;
     return;
   }
 
@@ -550,16 +677,53 @@ void Bench::pre_apb(int d) {
 void Bench::post_apb(int d) {
   Vmh_d2d &t = *dut_[d];
   ApbPort &a = apb_[d];
-  if (!t.i_apb_rst_n) {
-    if (link_edge_ >= uint64_t(cfg_.reset_cycles[d])) t.i_apb_rst_n = 1;
+
+  // Apply a requested APB reset, which ends an access in progress
+  if (reset_request_[d][kApb]) {
+    reset_request_[d][kApb] = false;
+    reset_on_[d][kApb] = true;
+    resets_applied_[d][kApb]++;
+    t.i_apb_rst_n = 0;
+    t.i_apb_psel = 0;
+    t.i_apb_penable = 0;
+    printf("  die %s APB reset at link cycle %llu until %llu\n", kDieName[d],
+           (unsigned long long)link_edge_, (unsigned long long)reset_until_[d][kApb]);
+    if (a.state != 0) {
+      ApbResult r;
+      r.write = a.queue.front().write;
+      r.addr = a.queue.front().addr;
+      r.aborted = true;
+      r.start = a.start;
+      r.end = link_edge_;
+      apb_results[d].push_back(r);
+      a.queue.pop_front();
+      a.state = 0;
+      printf("  die %s APB access to 0x%03x cut off by the reset\n", kDieName[d], r.addr);
+    }
     return;
+  }
+
+  // Release the reset, and start a queued access in the first cycle after it
+  if (reset_on_[d][kApb]) {
+    if (link_edge_ < reset_until_[d][kApb]) return;
+    t.i_apb_rst_n = 1;
+    reset_on_[d][kApb] = false;
+    if (resets_applied_[d][kApb] > 0) {
+      printf("  die %s APB reset released at link cycle %llu\n", kDieName[d],
+             (unsigned long long)link_edge_);
+    }
   }
 
   // Finish the access phase
   if (a.state == 2 && a.pre_ready) {
-    a.done = true;
-    a.rdata = a.pre_rdata;
-    a.slverr = a.pre_slverr;
+    ApbResult r;
+    r.write = a.queue.front().write;
+    r.addr = a.queue.front().addr;
+    r.rdata = a.pre_rdata;
+    r.slverr = a.pre_slverr;
+    r.start = a.start;
+    r.end = link_edge_;
+    apb_results[d].push_back(r);
     a.queue.pop_front();
     a.state = 0;
     t.i_apb_psel = 0;
@@ -580,23 +744,43 @@ void Bench::post_apb(int d) {
     t.i_apb_pstrb = r.write ? 0xf : 0;
     t.i_apb_pprot = 0;
     a.state = 1;
+    a.start = link_edge_;
   }
 }
 
+void Bench::apb_queue(int d, bool write, uint32_t addr, uint32_t wdata) {
+  apb_[d].queue.push_back(ApbRequest{write, addr, wdata});
+}
+
 bool Bench::apb(int d, bool write, uint32_t addr, uint32_t wdata, uint32_t *rdata, bool *slverr) {
-  ApbPort &a = apb_[d];
-  a.done = false;
-  a.queue.push_back(ApbRequest{write, addr, wdata});
   char what[64];
   snprintf(what, sizeof what, "APB %s of 0x%03x on die %s", write ? "write" : "read", addr,
            kDieName[d]);
-  if (!run_until([&a] { return a.done; }, 4000, what)) return false;
-  if (rdata) *rdata = a.rdata;
-  if (slverr) *slverr = a.slverr;
+  if (!run_until([&] { return apb_idle(d); }, 4000, what)) return false;
+  size_t before = apb_results[d].size();
+  apb_queue(d, write, addr, wdata);
+  if (!run_until([&] { return apb_results[d].size() > before; }, 4000, what)) return false;
+  const ApbResult &r = apb_results[d].back();
+  if (r.aborted) {
+    fail(std::string(what) + " was cut off by an APB reset");
+    return false;
+  }
+  if (rdata) *rdata = r.rdata;
+  if (slverr) *slverr = r.slverr;
   return true;
 }
 
 // Test helpers
+
+int Bench::aims_left() const {
+  return cfg_.corrupt_split_tails + cfg_.corrupt_naks + cfg_.corrupt_inits[0] +
+         cfg_.corrupt_inits[1] + cfg_.corrupt_wraps;
+}
+
+// Credits a sender holds as the wire shows them: returned to it less messages it started
+int64_t Bench::remote_credits(int sender, int ch) const {
+  return int64_t(wire[1 - sender]->returned[ch]) - int64_t(wire[sender]->started[ch]);
+}
 
 bool Bench::link_active() const { return wire[0]->active_seen && wire[1]->active_seen; }
 

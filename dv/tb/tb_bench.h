@@ -20,6 +20,24 @@ using mh::Rat;
 
 constexpr int kDies = 2;
 
+// Reset domains of one die
+enum Domain { kLink = 0, kFabric = 1, kApb = 2, kDomains = 3 };
+extern const char *const kDomainName[kDomains];
+
+// Faults of the PLL sync pulse
+enum SyncFault { kSyncNone = 0, kSyncLate = 1, kSyncMissing = 2 };
+
+// One finished APB access
+struct ApbResult {
+  bool write = false;
+  uint32_t addr = 0;
+  uint32_t rdata = 0;
+  bool slverr = false;
+  bool aborted = false;
+  uint64_t start = 0;
+  uint64_t end = 0;
+};
+
 // Fabric clock of one die, exact edge times in link periods
 struct FabricClock {
   int p = 1;
@@ -114,6 +132,8 @@ struct BenchConfig {
   std::vector<uint64_t> corrupt_words[kDies];
   int corrupt_split_tails = 0;
   int corrupt_naks = 0;
+  int corrupt_inits[kDies] = {0, 0};
+  int corrupt_wraps = 0;
   uint64_t watchdog = 4000;
 };
 
@@ -130,6 +150,7 @@ class Bench {
   bool failed() const { return failed_; }
   const std::string &error() const { return error_; }
   uint64_t link_cycle() const { return link_edge_; }
+  int delay() const { return cfg_.delay; }
   Rat now() const { return now_; }
 
   // Link and traffic
@@ -141,9 +162,26 @@ class Bench {
   void stop_traffic();
   void drop_link(bool down) { phy_drop_ = down; }
   void set_corrupt_rate(double rate) { cfg_.corrupt_rate = rate; }
+  void aim_at_naks(int count) { cfg_.corrupt_naks += count; }
+  int aims_left() const;
+  bool apb_busy(int die) const { return apb_[die].state != 0; }
+  int64_t remote_credits(int sender, int ch) const;
+
+  // Resets and sync faults
+  void reset(int die, Domain domain, uint64_t link_cycles);
+  bool in_reset(int die, Domain domain) const { return reset_on_[die][domain]; }
+  uint64_t reset_release(int die, Domain domain) const { return reset_until_[die][domain]; }
+  void sync_fault(int die, SyncFault fault) { sync_fault_[die] = fault; }
+  bool sync_fault_pending(int die) const { return sync_fault_[die] != kSyncNone; }
+  uint64_t sync_fault_cycle(int die) const { return sync_fault_at_[die]; }
+  const std::vector<std::string> &violations() const { return violations_; }
+  void violation(const std::string &what);
 
   // Registers
   bool apb(int die, bool write, uint32_t addr, uint32_t wdata, uint32_t *rdata, bool *slverr);
+  void apb_queue(int die, bool write, uint32_t addr, uint32_t wdata);
+  bool apb_idle(int die) const { return apb_[die].queue.empty() && apb_[die].state == 0; }
+  std::deque<ApbResult> apb_results[kDies];
 
   // Access for tests
   TxPort tx[kDies][mh::kChannels];
@@ -154,6 +192,10 @@ class Bench {
   FabricClock fabric[kDies];
   std::mt19937_64 rng;
   uint64_t words_corrupted[kDies] = {0, 0};
+  uint64_t crc_bad_received[kDies] = {0, 0};
+  uint64_t nak_received[kDies] = {0, 0};
+  uint64_t inits_corrupted[kDies] = {0, 0};
+  uint64_t wraps_corrupted[kDies] = {0, 0};
   uint64_t fabric_edges[kDies] = {0, 0};
   uint64_t ratio_loads[kDies] = {0, 0};
   bool strict_nul_seq = true;
@@ -162,6 +204,8 @@ class Bench {
  private:
   struct PhyWord {
     uint64_t due;
+    bool corrupt;
+    bool nak;
     uint8_t bytes[mh::kFlitBytes];
   };
   struct ApbRequest {
@@ -175,9 +219,7 @@ class Bench {
     bool pre_ready = false;
     bool pre_slverr = false;
     uint32_t pre_rdata = 0;
-    bool done = false;
-    uint32_t rdata = 0;
-    bool slverr = false;
+    uint64_t start = 0;
   };
 
   void eval_all();
@@ -192,6 +234,7 @@ class Bench {
   mh::Msg rx_sample(int die, int ch) const;
   bool tx_ready(int die, int ch) const;
   void phy_capture(int die);
+  bool corrupt_word(int die, const mh::Flit &f, bool new_flit);
   double uniform() { return std::uniform_real_distribution<double>(0.0, 1.0)(rng); }
 
   BenchConfig cfg_;
@@ -213,6 +256,17 @@ class Bench {
   bool ratio_load_pre_[kDies] = {false, false};
   bool boundary_pre_[kDies] = {false, false};
   bool in_reset_[kDies] = {true, true};
+  bool reset_on_[kDies][kDomains] = {{true, true, true}, {true, true, true}};
+  bool reset_request_[kDies][kDomains] = {};
+  int resets_applied_[kDies][kDomains] = {};
+  uint64_t reset_until_[kDies][kDomains] = {};
+  Rat link_reset_from_[kDies];
+  Rat link_reset_to_[kDies];
+  bool await_sync_[kDies] = {true, true};
+  SyncFault sync_fault_[kDies] = {kSyncNone, kSyncNone};
+  uint64_t sync_fault_at_[kDies] = {0, 0};
+  bool sync_late_[kDies] = {false, false};
+  std::vector<std::string> violations_;
 };
 
 }  // namespace tb

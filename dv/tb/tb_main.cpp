@@ -6,38 +6,28 @@
 #include <map>
 #include <sstream>
 
-#include "tb_bench.h"
 #include "mh_d2d_regs.h"
+#include "tb_bench.h"
+#include "tb_case.h"
 #include "tb_regs.h"
 
 using mh::Rat;
 using tb::Bench;
 using tb::BenchConfig;
+using tb::CaseFile;
+using tb::kChannelName;
+using tb::kDieName;
 
-namespace {
+namespace tb {
 
-const char *kDieName[tb::kDies] = {"A", "B"};
-const char *kChannelName[mh::kChannels] = {"msg", "axis"};
+const char *const kDieName[kDies] = {"A", "B"};
+const char *const kChannelName[mh::kChannels] = {"msg", "axis"};
 
-// One test case file as ordered key and value pairs
-struct CaseFile {
-  std::vector<std::pair<std::string, std::string>> items;
-  std::map<std::string, std::string> last;
-
-  bool has(const std::string &key) const { return last.count(key) != 0; }
-  std::string get(const std::string &key, const std::string &fallback = "") const {
-    auto it = last.find(key);
-    return it == last.end() ? fallback : it->second;
-  }
-  double number(const std::string &key, double fallback) const {
-    return has(key) ? parse_number(get(key)) : fallback;
-  }
-  static double parse_number(const std::string &text) {
-    size_t slash = text.find('/');
-    if (slash == std::string::npos) return std::stod(text);
-    return std::stod(text.substr(0, slash)) / std::stod(text.substr(slash + 1));
-  }
-};
+double CaseFile::parse_number(const std::string &text) {
+  size_t slash = text.find('/');
+  if (slash == std::string::npos) return std::stod(text);
+  return std::stod(text.substr(0, slash)) / std::stod(text.substr(slash + 1));
+}
 
 bool read_case(const std::string &path, CaseFile &out) {
   std::ifstream in(path);
@@ -107,6 +97,17 @@ bool apply_traffic(const CaseFile &cf, Bench &bench) {
   return true;
 }
 
+}  // namespace tb
+
+namespace {
+
+using tb::apply_traffic;
+using tb::bring_up;
+using tb::check_latency;
+using tb::LatencyReport;
+using tb::parse_ratio;
+using tb::registers_at_end;
+
 std::vector<uint64_t> parse_list(const std::string &text) {
   std::vector<uint64_t> out;
   std::stringstream in(text);
@@ -116,6 +117,10 @@ std::vector<uint64_t> parse_list(const std::string &text) {
   }
   return out;
 }
+
+}  // namespace
+
+namespace tb {
 
 // Bring the link up and wait for the initial credits
 bool bring_up(Bench &bench) {
@@ -132,6 +137,10 @@ bool bring_up(Bench &bench) {
   return true;
 }
 
+}  // namespace tb
+
+namespace {
+
 // Read the ID and the counters when the case asks for it
 bool registers_at_start(const CaseFile &cf, Bench &bench) {
   if (cf.number("check_id", 0) == 0) return true;
@@ -142,11 +151,16 @@ bool registers_at_start(const CaseFile &cf, Bench &bench) {
   return true;
 }
 
+}  // namespace
+
+namespace tb {
+
 bool registers_at_end(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
   if (cf.number("check_counters", 0) == 0) return true;
   bool error_free = cfg.corrupt_rate == 0.0 && cfg.corrupt_words[0].empty() &&
                     cfg.corrupt_words[1].empty() && cfg.corrupt_split_tails == 0 &&
-                    cfg.corrupt_naks == 0;
+                    cfg.corrupt_naks == 0 && cfg.corrupt_inits[0] == 0 &&
+                    cfg.corrupt_inits[1] == 0 && cfg.corrupt_wraps == 0;
   printf("  counters\n");
   if (!tb::check_counters(bench, error_free)) return false;
 
@@ -165,6 +179,10 @@ bool registers_at_end(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) 
   }
   return true;
 }
+
+}  // namespace tb
+
+namespace {
 
 // Set weights and the low-latency class from the case file
 bool apply_registers(const CaseFile &cf, Bench &bench) {
@@ -186,12 +204,11 @@ bool apply_registers(const CaseFile &cf, Bench &bench) {
   return true;
 }
 
-// Latency checks shared by every test
-struct LatencyReport {
-  Rat min_seen{1000000}, max_seen{0};
-  size_t samples = 0;
-};
+}  // namespace
 
+namespace tb {
+
+// Latency checks shared by every test
 bool check_latency(Bench &bench, const BenchConfig &cfg, bool check_repeat, int64_t phase_period,
                    bool only_low_latency, LatencyReport &report) {
   std::map<std::string, Rat> by_phase;
@@ -231,6 +248,10 @@ bool check_latency(Bench &bench, const BenchConfig &cfg, bool check_repeat, int6
   }
   return true;
 }
+
+}  // namespace tb
+
+namespace {
 
 // Test bodies
 
@@ -282,6 +303,9 @@ bool test_traffic(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
   }
   uint64_t probe_edges = 0, probe_accepts = 0;
 
+  // Note which senders ran out of remote credits
+  bool exhausted[tb::kDies][mh::kChannels] = {};
+
   // Measure the wire in the second half of the traffic
   uint64_t mark = start + cycles / 2;
   uint64_t words0[tb::kDies] = {}, beats0[tb::kDies] = {}, chan0[tb::kDies][2] = {};
@@ -312,6 +336,15 @@ bool test_traffic(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
     uint64_t edges = full_die >= 0 ? bench.fabric_edges[full_die] : 0;
     uint64_t accepts = full_die >= 0 ? bench.tx[full_die][full_ch].accepted : 0;
     if (!bench.run_cycles(1)) return false;
+    for (int d = 0; d < tb::kDies; d++) {
+      for (int ch = 0; ch < mh::kChannels; ch++) {
+        if (bench.remote_credits(d, ch) == 0 && !exhausted[d][ch]) {
+          exhausted[d][ch] = true;
+          printf("  die %s %s out of remote credits at +%llu\n", kDieName[d], kChannelName[ch],
+                 (unsigned long long)rel);
+        }
+      }
+    }
     if (any_block && full_die >= 0) {
       probe_edges += bench.fabric_edges[full_die] - edges;
       probe_accepts += bench.tx[full_die][full_ch].accepted - accepts;
@@ -319,6 +352,19 @@ bool test_traffic(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
     if (n % 5000 == 0 && n != start) {
       printf("  +%llu: %llu messages outstanding\n", (unsigned long long)rel,
              (unsigned long long)bench.outstanding());
+    }
+  }
+
+  // Check that the stalled channels really spent every credit
+  std::stringstream wanted(cf.get("expect_exhausted"));
+  std::string port;
+  while (wanted >> port) {
+    int d = port[0] == 'a' ? 0 : 1;
+    int ch = port.substr(2) == "msg" ? mh::kChMsg : mh::kChStr;
+    if (!exhausted[d][ch]) {
+      bench.fail(std::string("die ") + kDieName[d] + " " + kChannelName[ch] +
+                 " never ran out of remote credits");
+      return false;
     }
   }
 
@@ -389,9 +435,16 @@ bool test_traffic(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
   return registers_at_end(cf, cfg, bench);
 }
 
-// Send one message at a time and check its latency
-bool test_latency(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
-  if (!bring_up(bench) || !apply_traffic(cf, bench)) return false;
+}  // namespace
+
+namespace tb {
+
+// Send one message at a time from every phase of the common period
+bool measure_isolated(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
+  if (!bring_up(bench)) return false;
+
+  // Let the last credit return cross the PHY, so that no message waits for a credit
+  if (!bench.run_cycles(uint64_t(cfg.delay) + 8) || !apply_traffic(cf, bench)) return false;
   bench.stop_traffic();
   int reps = int(cf.number("repeats", 3));
   int max_phases = int(cf.number("phases", 16));
@@ -432,7 +485,17 @@ bool test_latency(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
       }
     }
   }
+  return !bench.failed();
+}
 
+}  // namespace tb
+
+namespace {
+
+// Send one message at a time and check its latency
+bool test_latency(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
+  if (!tb::measure_isolated(cf, cfg, bench)) return false;
+  int64_t period = mh::lcm64(cfg.q[0], cfg.q[1]);
   LatencyReport report;
   if (!check_latency(bench, cfg, true, period, false, report)) return false;
   if (report.samples == 0) {
@@ -609,28 +672,86 @@ bool test_ratio_refuse(const CaseFile &cf, const BenchConfig &cfg, Bench &bench)
     }
   }
 
-  // Write the shadow ratio while a valid change is pending
-  int p = 0, q = 0;
+  // Queue apply and a second shadow write back to back, so that the write lands while the
+  // change is pending. The second ratio is valid, so only the pending change can refuse it.
+  int p = 0, q = 0, other_p = 0, other_q = 0;
   parse_ratio(cf.get("valid", "7/8"), p, q);
-  printf("  die %s applies %d/%d and writes 9/8 while it is pending\n", kDieName[die], p, q);
-  uint64_t loads = bench.ratio_loads[die];
-  if (!tb::apply_ratio(bench, die, p, q)) return false;
-  if (!tb::write_reg(bench, die, MH_REG_RATIO_SHADOW, MH_RATIO(9, 8))) return false;
-  if (bench.ratio_loads[die] != loads) {
-    bench.fail("the change loaded before the shadow write, so the refusal was not exercised");
-    return false;
+  parse_ratio(cf.get("pending_write", "1/2"), other_p, other_q);
+  int old_p = bench.fabric[die].p, old_q = bench.fabric[die].q;
+  bool hit = false;
+  for (int attempt = 0; attempt < 6 && !hit; attempt++) {
+    int target_p = attempt % 2 == 0 ? p : old_p;
+    int target_q = attempt % 2 == 0 ? q : old_q;
+    if (!tb::write_reg(bench, die, MH_REG_ERR_STATUS, MH_ERR_RATIO_MASK) ||
+        !tb::write_reg(bench, die, MH_REG_RATIO_ERR,
+                       MH_RATIO_ERR_INVALID_MASK | MH_RATIO_ERR_BUSY_MASK) ||
+        !tb::write_reg(bench, die, MH_REG_RATIO_SHADOW, MH_RATIO(target_p, target_q))) {
+      return false;
+    }
+    printf("  die %s applies %d/%d and writes %d/%d while it is pending\n", kDieName[die],
+           target_p, target_q, other_p, other_q);
+    uint64_t loads = bench.ratio_loads[die];
+    size_t before = bench.apb_results[die].size();
+    bench.apb_queue(die, true, MH_REG_RATIO_APPLY, MH_RATIO_APPLY_MASK);
+    bench.apb_queue(die, true, MH_REG_RATIO_SHADOW, MH_RATIO(other_p, other_q));
+    uint64_t load_cycle = 0;
+    auto written = [&] {
+      if (bench.ratio_loads[die] > loads && load_cycle == 0) load_cycle = bench.link_cycle();
+      return bench.apb_results[die].size() >= before + 2;
+    };
+    if (!bench.run_until(written, 4000, "the apply and shadow writes")) return false;
+    uint64_t write_end = bench.apb_results[die][before + 1].end;
+    for (size_t i = before; i < before + 2; i++) {
+      if (bench.apb_results[die][i].slverr) {
+        bench.fail("a ratio register write ended with PSLVERR");
+        return false;
+      }
+    }
+    auto loaded = [&] { return bench.ratio_loads[die] > loads; };
+    if (!bench.run_until(loaded, 3000, "the pending ratio load")) return false;
+    if (load_cycle == 0) load_cycle = bench.link_cycle();
+    if (bench.fabric[die].p != target_p || bench.fabric[die].q != target_q) {
+      bench.fail("loaded " + std::to_string(bench.fabric[die].p) + "/" +
+                 std::to_string(bench.fabric[die].q) + " instead of the applied ratio");
+      return false;
+    }
+    if (load_cycle <= write_end) {
+      printf("    the load at link cycle %llu came before the shadow write ended at %llu, "
+             "trying again\n",
+             (unsigned long long)load_cycle, (unsigned long long)write_end);
+      continue;
+    }
+    hit = true;
+    printf("    shadow write ended at link cycle %llu, load at %llu\n",
+           (unsigned long long)write_end, (unsigned long long)load_cycle);
+
+    // Expect the refusal flagged and the shadow register unchanged
+    uint32_t shadow = 0, ratio_err = 0;
+    if (!tb::read_reg(bench, die, MH_REG_ERR_STATUS, err) ||
+        !tb::read_reg(bench, die, MH_REG_RATIO_ERR, ratio_err) ||
+        !tb::read_reg(bench, die, MH_REG_RATIO_SHADOW, shadow)) {
+      return false;
+    }
+    if (!(err & MH_ERR_RATIO_MASK)) {
+      bench.fail("the shadow write while pending was not flagged with the ratio error bit");
+      return false;
+    }
+    if (!(ratio_err & MH_RATIO_ERR_BUSY_MASK)) {
+      bench.fail("the shadow write while pending did not set RATIO_ERR.BUSY");
+      return false;
+    }
+    uint32_t mask = MH_RATIO_P_MASK | MH_RATIO_Q_MASK;
+    if ((shadow & mask) != MH_RATIO(target_p, target_q)) {
+      char text[96];
+      snprintf(text, sizeof text, "RATIO_SHADOW reads 0x%08x after a refused write, expected 0x%08x",
+               shadow, MH_RATIO(target_p, target_q));
+      bench.fail(text);
+      return false;
+    }
   }
-  auto loaded = [&] { return bench.ratio_loads[die] > loads; };
-  if (!bench.run_until(loaded, 3000, "the pending ratio load")) {
-    return false;
-  }
-  if (bench.fabric[die].p != p || bench.fabric[die].q != q) {
-    bench.fail("a shadow write during the change altered the loaded ratio");
-    return false;
-  }
-  if (!tb::read_reg(bench, die, MH_REG_ERR_STATUS, err)) return false;
-  if (!(err & MH_ERR_RATIO_MASK)) {
-    bench.fail("the shadow write while pending was not flagged with the ratio error bit");
+  if (!hit) {
+    bench.fail("every change loaded before the shadow write ended, so the refusal while "
+               "pending was never exercised");
     return false;
   }
   if (!bench.run_cycles(1000)) return false;
@@ -673,7 +794,13 @@ int main(int argc, char **argv) {
       "drain",         "weights_a",     "weights_b",     "ll_class_a",     "ll_class_b",
       "repeats",       "phases",        "gap",           "link_drop",      "recovery_rate",
       "min_goodput",   "change_die",    "ratios",        "changes",        "max_stall",
-      "settle",        "check_credits", "invalid",       "valid"};
+      "settle",        "check_credits", "invalid",       "valid",          "pending_write",
+      "corrupt_init_a", "corrupt_init_b", "corrupt_wraps", "min_wrap_replays", "min_replays",
+      "expect_exhausted", "reset_die",   "reset_domain",  "reset_when",     "reset_length",
+      "reset_after",   "wait_limit",    "fill",          "stall",          "stall_after",
+      "resume",        "sync_die",      "sync_fault",    "fault_after",    "warm_up",
+      "stall_corrupt_rate", "stall_naks", "stall_hold",  "drop_length",    "pairs",
+      "split_both"};
   for (const auto &item : cf.items) {
     bool known = item.first.find('.') != std::string::npos;
     for (const char *key : kKeys) known = known || item.first == key;
@@ -685,6 +812,14 @@ int main(int argc, char **argv) {
 
   BenchConfig cfg;
   cfg.name = cf.get("name", path);
+  if (cf.get("test") == "latency_table") {
+    cfg.seed = seed_override >= 0 ? uint64_t(seed_override) : uint64_t(cf.number("seed", 1));
+    cfg.delay = int(cf.number("delay", 4));
+    bool ok = tb::test_latency_table(cf, cfg);
+    printf("%s %s seed=%llu\n", ok ? "PASS" : "FAIL", cfg.name.c_str(),
+           (unsigned long long)cfg.seed);
+    return ok ? 0 : 1;
+  }
   cfg.seed = seed_override >= 0 ? uint64_t(seed_override) : uint64_t(cf.number("seed", 1));
   for (int d = 0; d < tb::kDies; d++) {
     std::string suffix = d == 0 ? "_a" : "_b";
@@ -700,6 +835,9 @@ int main(int argc, char **argv) {
   cfg.corrupt_rate = cf.number("corrupt_rate", 0.0);
   cfg.corrupt_split_tails = int(cf.number("corrupt_split_tails", 0));
   cfg.corrupt_naks = int(cf.number("corrupt_naks", 0));
+  cfg.corrupt_inits[0] = int(cf.number("corrupt_init_a", 0));
+  cfg.corrupt_inits[1] = int(cf.number("corrupt_init_b", 0));
+  cfg.corrupt_wraps = int(cf.number("corrupt_wraps", 0));
   cfg.watchdog = uint64_t(cf.number("watchdog", 4000));
   std::string test = cf.get("test", "traffic");
   printf("RUN %s test=%s seed=%llu ratio=%d/%d:%d/%d phase=%d:%d D=%d\n", cfg.name.c_str(),
@@ -709,7 +847,8 @@ int main(int argc, char **argv) {
   Bench bench(cfg, ctx.get());
   bench.strict_nul_seq = cfg.corrupt_rate == 0.0 && cfg.corrupt_words[0].empty() &&
                          cfg.corrupt_words[1].empty() && cfg.corrupt_split_tails == 0 &&
-                         cfg.corrupt_naks == 0;
+                         cfg.corrupt_naks == 0 && cfg.corrupt_inits[0] == 0 &&
+                         cfg.corrupt_inits[1] == 0 && cfg.corrupt_wraps == 0;
 
   // Run the test body
   bool ok = false;
@@ -723,10 +862,45 @@ int main(int argc, char **argv) {
     ok = test_ratio_refuse(cf, cfg, bench);
   } else if (test == "recovery") {
     ok = test_recovery(cf, bench);
+  } else if (test == "reset") {
+    ok = tb::test_reset(cf, cfg, bench);
+  } else if (test == "sync") {
+    ok = tb::test_sync(cf, cfg, bench);
+  } else if (test == "counters") {
+    ok = tb::test_counters(cf, cfg, bench);
+  } else if (test == "bring_up") {
+    ok = tb::test_bring_up(cf, cfg, bench);
   } else {
     bench.fail("unknown test kind " + test);
   }
   ok = ok && !bench.failed();
+
+  // Check that every aimed corruption found its word and that the wire saw the replays asked for
+  if (ok && bench.aims_left() > 0) {
+    bench.fail(std::to_string(bench.aims_left()) + " aimed corruptions never found their word");
+    ok = false;
+  }
+  uint64_t replays = bench.wire[0]->replays + bench.wire[1]->replays;
+  uint64_t wraps = bench.wire[0]->wrap_replays + bench.wire[1]->wrap_replays;
+  if (cf.has("min_replays") || cf.has("min_wrap_replays")) {
+    printf("  replays %llu, replays across the sequence wrap %llu\n", (unsigned long long)replays,
+           (unsigned long long)wraps);
+  }
+  if (ok && replays < uint64_t(cf.number("min_replays", 0))) {
+    bench.fail("only " + std::to_string(replays) + " replays seen on the wire");
+    ok = false;
+  }
+  if (ok && wraps < uint64_t(cf.number("min_wrap_replays", 0))) {
+    bench.fail("only " + std::to_string(wraps) + " replays crossed the sequence wrap");
+    ok = false;
+  }
+
+  // Fail on ports that accepted while the logic behind them was in reset
+  if (ok && !bench.violations().empty()) {
+    bench.fail(std::to_string(bench.violations().size()) + " port violations, first: " +
+               bench.violations().front());
+    ok = false;
+  }
 
   // Summarize
   uint64_t sent = 0, nulls = 0;

@@ -1,0 +1,671 @@
+// Resets, sync faults, link-layer corners and register counters
+
+#include <cstdio>
+#include <iterator>
+#include <map>
+#include <sstream>
+
+#include "mh_d2d_regs.h"
+#include "tb_case.h"
+#include "tb_regs.h"
+
+namespace tb {
+
+namespace {
+
+// Buffer sizes that bound what a reset or sync error may lose, per channel
+constexpr size_t kXingSlots = 4;
+constexpr size_t kTxqMessages = 8;
+constexpr size_t kRxoMessages = 8;
+constexpr size_t kRxCredits = mh::kRxCredits;
+
+// Link cycles from a word leaving the transmit register to the far receive buffer
+constexpr uint64_t kPhyToBuffer = 4;
+
+std::string die_text(int die) { return std::string("die ") + kDieName[die]; }
+
+bool read_counter(Bench &bench, int die, uint32_t addr, const char *name, uint32_t &value) {
+  if (!read_reg(bench, die, addr, value)) return false;
+  printf("  %s %s %u\n", die_text(die).c_str(), name, value);
+  return true;
+}
+
+bool expect_value(Bench &bench, int die, const char *what, uint64_t seen, uint64_t expected) {
+  if (seen == expected) return true;
+  bench.fail(die_text(die) + " " + what + " is " + std::to_string(seen) + ", expected " +
+             std::to_string(expected));
+  return false;
+}
+
+// Parse "a.msg b.axis" into die and channel pairs
+bool parse_ports(const std::string &text, std::vector<std::pair<int, int>> &out) {
+  std::stringstream in(text);
+  std::string item;
+  while (in >> item) {
+    if (item.size() < 5 || (item[0] != 'a' && item[0] != 'b') || item[1] != '.') return false;
+    std::string port = item.substr(2);
+    if (port != "msg" && port != "axis") return false;
+    out.emplace_back(item[0] == 'a' ? 0 : 1, port == "msg" ? mh::kChMsg : mh::kChStr);
+  }
+  return true;
+}
+
+void block_ports(Bench &bench, const std::vector<std::pair<int, int>> &ports, bool on) {
+  for (const auto &port : ports) bench.rx[port.first][port.second].cfg.blocked = on;
+}
+
+// Count each loss window that may still hold messages at the end as lost
+bool settle_losses(Bench &bench) {
+  for (int d = 0; d < kDies; d++) {
+    for (int ch = 0; ch < mh::kChannels; ch++) {
+      mh::ChannelModel &m = bench.model[d][ch];
+      std::string err = m.close_loss();
+      if (!err.empty()) {
+        bench.fail(die_text(d) + " to " + die_text(1 - d) + " " + kChannelName[ch] + ": " + err);
+        return false;
+      }
+      if (m.lost() > 0) {
+        printf("  %s to %s %s: %zu messages lost in the window the event allows\n",
+               die_text(d).c_str(), die_text(1 - d).c_str(), kChannelName[ch], m.lost());
+      }
+    }
+  }
+  return true;
+}
+
+// Expect every remote credit back once the link is idle
+bool credits_home(Bench &bench) {
+  if (!bench.run_cycles(300)) return false;
+  for (int d = 0; d < kDies; d++) {
+    if (!check_remote_credits(bench, d)) return false;
+  }
+  return true;
+}
+
+// Expect counters of faults that the test did not inject to stay zero
+bool expect_zero(Bench &bench, int die, const std::vector<std::pair<uint32_t, const char *>> &list) {
+  for (const auto &item : list) {
+    uint32_t value = 0;
+    if (!read_counter(bench, die, item.first, item.second, value)) return false;
+    if (!expect_value(bench, die, item.second, value, 0)) return false;
+  }
+  return true;
+}
+
+// Read an access that the bench queued, by position
+bool queued_result(Bench &bench, int die, size_t index, ApbResult &out) {
+  if (!bench.run_until([&] { return bench.apb_results[die].size() > index; }, 4000,
+                       "a queued APB access")) {
+    return false;
+  }
+  out = bench.apb_results[die][index];
+  return true;
+}
+
+// Read the ID in the first APB cycle after a reset ends, from a read queued before that
+bool first_apb_read(Bench &bench, int die, size_t index) {
+  ApbResult r;
+  if (!queued_result(bench, die, index, r)) return false;
+  printf("  %s first APB read after the reset: link cycles %llu to %llu, PSLVERR %d, ID 0x%08x\n",
+         die_text(die).c_str(), (unsigned long long)r.start, (unsigned long long)r.end,
+         int(r.slverr), r.rdata);
+  if (!r.slverr && r.rdata == MH_ID_VALUE) return true;
+  bench.violation(die_text(die) + " APB read of ID in the first cycle after the reset ended with " +
+                  (r.slverr ? std::string("PSLVERR") : "ID " + std::to_string(r.rdata)));
+
+  // Poll until the registers answer, to go on with the rest of the test
+  for (int tries = 0; tries < 50; tries++) {
+    uint32_t value = 0;
+    bool slverr = false;
+    if (!bench.apb(die, false, MH_REG_ID, 0, &value, &slverr)) return false;
+    if (!slverr && value == MH_ID_VALUE) {
+      printf("  %s registers answer from link cycle %llu\n", die_text(die).c_str(),
+             (unsigned long long)bench.apb_results[die].back().start);
+      return true;
+    }
+  }
+  bench.fail(die_text(die) + " registers never answered after the reset");
+  return false;
+}
+
+}  // namespace
+
+// Reset one domain of one die in mid-traffic
+bool test_reset(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
+  int die = cf.get("reset_die", "a") == "a" ? 0 : 1;
+  int far = 1 - die;
+  std::string domain_name = cf.get("reset_domain", "link");
+  Domain domain = domain_name == "link" ? kLink : domain_name == "fabric" ? kFabric : kApb;
+  std::string when = cf.get("reset_when", "split");
+  uint64_t length = uint64_t(cf.number("reset_length", 40));
+  std::vector<std::pair<int, int>> stalled;
+  if (!parse_ports(cf.get("stall"), stalled)) {
+    bench.fail("bad stall line in the case file");
+    return false;
+  }
+
+  // Mark the register file with values that differ from reset
+  if (!bring_up(bench)) return false;
+  const uint32_t weights = 0x23;
+  printf("  %s WEIGHTS 0x%02x\n", die_text(die).c_str(), weights);
+  if (!write_reg(bench, die, MH_REG_WEIGHTS, weights)) return false;
+  if (!apply_traffic(cf, bench)) {
+    bench.fail("bad traffic settings in the case file");
+    return false;
+  }
+  block_ports(bench, stalled, true);
+  if (!bench.run_cycles(uint64_t(cf.number("reset_after", 1000)))) return false;
+
+  // Wait for the state the reset must meet, keeping the wire position of each message
+  std::map<uint64_t, std::array<size_t, mh::kChannels>> wired;
+  auto note = [&] {
+    std::array<size_t, mh::kChannels> &at = wired[bench.link_cycle()];
+    for (int ch = 0; ch < mh::kChannels; ch++) at[ch] = bench.model[die][ch].wired_index();
+  };
+  std::function<bool()> ready;
+  std::string what;
+  // A split head sent D + 1 cycles before the reset was taken by the far die while the PHY
+  // link was up, and its tail is still on the PHY, which the reset empties
+  std::map<uint64_t, std::array<bool, mh::kChannels>> heads;
+  std::array<bool, mh::kChannels> far_partial{};
+  uint64_t head_age = uint64_t(cfg.delay) + 1;
+  bool both_ways = cf.number("split_both", 1) != 0;
+  if (when == "split") {
+    what = "split messages in flight both ways, one head at the far die";
+    ready = [&] {
+      note();
+      uint64_t now = bench.link_cycle();
+      for (int ch = 0; ch < mh::kChannels; ch++) {
+        heads[now][size_t(ch)] = bench.wire[die]->partial_open(ch);
+      }
+      bool far_open = !both_ways || bench.wire[far]->partial_open(mh::kChMsg) ||
+                      bench.wire[far]->partial_open(mh::kChStr);
+      auto sent = heads.find(now - head_age);
+      if (sent == heads.end() || !far_open || !(sent->second[0] || sent->second[1])) return false;
+      far_partial = sent->second;
+      return true;
+    };
+  } else if (when == "far_full") {
+    what = "the far die's receive buffer full on both channels";
+    ready = [&] {
+      note();
+      return bench.remote_credits(die, mh::kChMsg) == 0 && bench.remote_credits(die, mh::kChStr) == 0;
+    };
+  } else if (when == "stalled") {
+    what = "every remote credit of both dies spent";
+    ready = [&] {
+      note();
+      for (int d = 0; d < kDies; d++) {
+        for (int ch = 0; ch < mh::kChannels; ch++) {
+          if (bench.remote_credits(d, ch) != 0) return false;
+        }
+      }
+      return true;
+    };
+  } else if (when == "now") {
+    what = "the traffic";
+    ready = [&] {
+      note();
+      return true;
+    };
+  } else if (when == "apb_busy") {
+    what = "an APB access in progress";
+    bench.apb_queue(die, false, MH_REG_STATUS, 0);
+    ready = [&] {
+      note();
+      return bench.apb_busy(die);
+    };
+  } else {
+    bench.fail("unknown reset_when " + when);
+    return false;
+  }
+  printf("  waiting for %s\n", what.c_str());
+  if (!bench.run_until(ready, uint64_t(cf.number("wait_limit", 20000)), what)) return false;
+
+  // Let the transmit queue fill behind the spent credits
+  uint64_t fill = uint64_t(cf.number("fill", 0));
+  if (fill > 0 && !bench.run_cycles(fill)) return false;
+  uint64_t start = bench.link_cycle();
+  uint64_t inits[kDies] = {bench.wire[0]->init_words, bench.wire[1]->init_words};
+  int q = bench.fabric[die].q;
+  printf("  %s at link cycle %llu, %llu into a hyperperiod of %d\n", what.c_str(),
+         (unsigned long long)start,
+         (unsigned long long)mh::rat_mod(Rat(int64_t(start)) - bench.fabric[die].next(), q).value(),
+         q);
+
+  // Allow the losses that the reset may cause, per channel and direction
+  for (int ch = 0; ch < mh::kChannels; ch++) {
+    mh::ChannelModel &out = bench.model[die][ch];
+    mh::ChannelModel &in = bench.model[far][ch];
+    std::string event = die_text(die) + " " + domain_name + " reset";
+    if (domain == kLink) {
+      // Whole messages that reached the far receive buffer before the reset are kept
+      uint64_t sent_by = start > uint64_t(cfg.delay) + kPhyToBuffer
+                             ? start - uint64_t(cfg.delay) - kPhyToBuffer
+                             : 0;
+      auto it = wired.upper_bound(sent_by);
+      size_t keep = it == wired.begin() ? 0 : std::prev(it)->second[size_t(ch)];
+      // A transfer accepted during the reset is a violation of its own, and may be lost
+      out.open_loss(event, keep, kTxqMessages + kXingSlots, false);
+      in.open_loss(event, in.delivered_index(), kRxCredits + kXingSlots, false);
+    } else if (domain == kFabric) {
+      out.open_loss(event, out.delivered_index(), kXingSlots);
+      in.open_loss(event, in.delivered_index(), kRxoMessages + kXingSlots);
+    }
+  }
+
+  // Reset, and expect an access while the link domain is in reset to end with PSLVERR.
+  // A read queued now waits out an APB reset and starts in its first cycle.
+  bench.reset(die, domain, length);
+  size_t first_read = bench.apb_results[die].size();
+  if (domain == kApb) {
+    if (when == "apb_busy") first_read++;
+    bench.apb_queue(die, false, MH_REG_ID, 0);
+  }
+  if (!bench.run_cycles(2)) return false;
+  if (domain == kLink) {
+    uint32_t value = 0;
+    bool slverr = false;
+    if (!bench.apb(die, false, MH_REG_ID, 0, &value, &slverr)) return false;
+    const ApbResult &r = bench.apb_results[die].back();
+    printf("  %s APB read during the link reset: PSLVERR %d, ended at link cycle %llu\n",
+           die_text(die).c_str(), int(slverr), (unsigned long long)r.end);
+    if (r.end < bench.reset_release(die, kLink) && !slverr) {
+      bench.fail(die_text(die) + " APB read while the link domain was in reset ended without "
+                 "PSLVERR");
+      return false;
+    }
+  }
+  if (!bench.run_until([&] { return !bench.in_reset(die, domain); }, length + 100,
+                       "the end of the reset")) {
+    return false;
+  }
+  for (int ch = 0; ch < mh::kChannels; ch++) {
+    bench.model[die][ch].fix_loss_limit();
+    bench.model[far][ch].fix_loss_limit();
+  }
+
+  // Access every port in the first cycle after the reset; the bench holds the fabric ports
+  if (domain != kApb) {
+    first_read = bench.apb_results[die].size();
+    bench.apb_queue(die, false, MH_REG_ID, 0);
+  }
+  if (!first_apb_read(bench, die, first_read)) return false;
+  if (when == "apb_busy") {
+    const ApbResult &cut = bench.apb_results[die][first_read - 1];
+    if (!cut.aborted) {
+      bench.fail("the APB access meant to be in progress at the reset was not cut off");
+      return false;
+    }
+  }
+
+  // Expect the register file lost with the link domain, and kept otherwise
+  uint32_t value = 0;
+  uint32_t expected_weights = domain == kLink ? MH_WEIGHTS_RESET : weights;
+  if (!read_reg(bench, die, MH_REG_WEIGHTS, value)) return false;
+  if (!expect_value(bench, die, "WEIGHTS after the reset", value, expected_weights)) return false;
+  if (domain == kLink) {
+    const struct {
+      uint32_t addr;
+      uint32_t value;
+      const char *name;
+    } fresh[] = {{MH_REG_CTRL, MH_CTRL_RESET, "CTRL"},
+                 {MH_REG_REPLAY_TIMEOUT, MH_REPLAY_TIMEOUT_RESET, "REPLAY_TIMEOUT"},
+                 {MH_REG_REPLAY_LIMIT, MH_REPLAY_LIMIT_RESET, "REPLAY_LIMIT"},
+                 {MH_REG_RATIO_ACTIVE, MH_RATIO(bench.fabric[die].p, bench.fabric[die].q),
+                  "RATIO_ACTIVE"}};
+    for (const auto &r : fresh) {
+      if (!read_reg(bench, die, r.addr, value)) return false;
+      if (r.addr == MH_REG_RATIO_ACTIVE) value &= MH_RATIO_P_MASK | MH_RATIO_Q_MASK;
+      if (!expect_value(bench, die, (std::string(r.name) + " after the link reset").c_str(), value,
+                        r.value)) {
+        return false;
+      }
+    }
+  }
+
+  // Release the stalled consumers and keep the traffic going
+  if (!bench.run_cycles(uint64_t(cf.number("stall_after", 200)))) return false;
+  block_ports(bench, stalled, false);
+  if (!bench.run_cycles(uint64_t(cf.number("resume", 3000)))) return false;
+  for (int ch = 0; ch < mh::kChannels; ch++) {
+    if (bench.tx[die][ch].accepted == 0 || bench.rx[die][ch].delivered == 0) {
+      bench.fail(die_text(die) + " " + kChannelName[ch] + " moved nothing");
+      return false;
+    }
+  }
+  printf("  drain\n");
+  if (!bench.drain(20000) || !settle_losses(bench) || !credits_home(bench)) return false;
+
+  // The fabric and APB resets keep the link up
+  for (int d = 0; d < kDies; d++) {
+    if (domain != kLink && bench.wire[d]->init_words != inits[d]) {
+      bench.fail(die_text(d) + " sent INIT after a " + domain_name +
+                 " reset, which must keep the link up");
+      return false;
+    }
+    if (!expect_zero(bench, d,
+                     {{MH_REG_CNT_CRC_ERR, "CRC errors"},
+                      {MH_REG_CNT_PROTO_ERR, "protocol errors"},
+                      {MH_REG_CNT_SYNC_ERR, "sync errors"}})) {
+      return false;
+    }
+  }
+
+  // The far die drops at most one unsent rest and one unfinished received message per channel
+  if (domain == kLink) {
+    uint32_t lost_msg = 0, lost_str = 0, lost_flits = 0;
+    if (!read_counter(bench, far, MH_REG_CNT_LOST_MSG_MSG, "lost messages", lost_msg) ||
+        !read_counter(bench, far, MH_REG_CNT_LOST_MSG_STR, "lost stream messages", lost_str) ||
+        !read_counter(bench, far, MH_REG_CNT_LOST_FLITS, "lost flits", lost_flits)) {
+      return false;
+    }
+    if (lost_msg > 2 || lost_str > 2) {
+      bench.fail(die_text(far) + " counted more lost messages than its clean-up can drop");
+      return false;
+    }
+    if ((far_partial[mh::kChMsg] && lost_msg == 0) || (far_partial[mh::kChStr] && lost_str == 0)) {
+      bench.fail(die_text(far) + " held the head of a message whose end never arrived, and did "
+                 "not count it lost");
+      return false;
+    }
+    if (bench.wire[die]->fresh_rebases == 0 || bench.wire[far]->fresh_rebases == 0) {
+      bench.fail("no fresh bring-up was seen on the wire after the link reset");
+      return false;
+    }
+  }
+  return registers_at_end(cf, cfg, bench);
+}
+
+// Inject a sync fault on one die under traffic
+bool test_sync(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
+  int die = cf.get("sync_die", "a") == "a" ? 0 : 1;
+  int far = 1 - die;
+  std::string kind = cf.get("sync_fault", "late");
+  SyncFault fault = kind == "late" ? kSyncLate : kSyncMissing;
+  if (!bring_up(bench) || !apply_traffic(cf, bench)) return false;
+  if (!bench.run_cycles(uint64_t(cf.number("fault_after", 1500)))) return false;
+
+  // Open the loss windows, then inject at the next boundary
+  size_t moved[2][mh::kChannels];
+  for (int ch = 0; ch < mh::kChannels; ch++) {
+    std::string event = die_text(die) + " sync error";
+    bench.model[die][ch].open_loss(event, bench.model[die][ch].delivered_index(), kXingSlots,
+                                   false);
+    bench.model[far][ch].open_loss(event, bench.model[far][ch].delivered_index(), kXingSlots,
+                                   false);
+  }
+  bench.sync_fault(die, fault);
+  if (!bench.run_until([&] { return !bench.sync_fault_pending(die); }, 100, "the sync fault")) {
+    return false;
+  }
+
+  // Messages accepted until the relock may be in a stopped crossing too
+  int q = bench.fabric[die].q;
+  if (!bench.run_cycles(uint64_t(3 * q + 8))) return false;
+  for (int ch = 0; ch < mh::kChannels; ch++) {
+    bench.model[die][ch].fix_loss_limit();
+    bench.model[far][ch].fix_loss_limit();
+    moved[0][ch] = bench.tx[die][ch].accepted;
+    moved[1][ch] = bench.rx[die][ch].delivered;
+  }
+  if (!bench.run_cycles(uint64_t(cf.number("resume", 3000)))) return false;
+  for (int ch = 0; ch < mh::kChannels; ch++) {
+    if (bench.tx[die][ch].accepted == moved[0][ch] || bench.rx[die][ch].delivered == moved[1][ch]) {
+      bench.fail(die_text(die) + " " + kChannelName[ch] + " traffic did not resume after the "
+                 "sync error");
+      return false;
+    }
+  }
+  printf("  drain\n");
+  if (!bench.drain(20000) || !settle_losses(bench) || !credits_home(bench)) return false;
+
+  // Expect the error counted on this die only, and the crossings locked and running
+  uint32_t count = 0, status = 0, errors = 0;
+  if (!read_counter(bench, die, MH_REG_CNT_SYNC_ERR, "sync errors", count)) return false;
+  uint32_t most = fault == kSyncLate ? 2 : 1;
+  if (count < 1 || count > most) {
+    bench.fail(die_text(die) + " counted " + std::to_string(count) + " sync errors for one " +
+               kind + " pulse, expected 1 to " + std::to_string(most));
+    return false;
+  }
+  if (!read_reg(bench, die, MH_REG_ERR_STATUS, errors) ||
+      !read_reg(bench, die, MH_REG_STATUS, status)) {
+    return false;
+  }
+  printf("  %s ERR_STATUS 0x%02x STATUS 0x%02x\n", die_text(die).c_str(), errors, status);
+  if (!(errors & MH_ERR_SYNC_MASK)) {
+    bench.fail(die_text(die) + " ERR_STATUS does not show the sync error");
+    return false;
+  }
+  if (!(status & MH_STATUS_LOCKED_MASK) || !(status & MH_STATUS_XING_RUN_MASK)) {
+    bench.fail(die_text(die) + " is not locked with its crossings running after the sync error");
+    return false;
+  }
+  if (!expect_zero(bench, far, {{MH_REG_CNT_SYNC_ERR, "sync errors"}})) return false;
+  for (int d = 0; d < kDies; d++) {
+    if (!expect_zero(bench, d,
+                     {{MH_REG_CNT_RETRAIN, "retrains"},
+                      {MH_REG_CNT_CRC_ERR, "CRC errors"},
+                      {MH_REG_CNT_PROTO_ERR, "protocol errors"}})) {
+      return false;
+    }
+  }
+  return registers_at_end(cf, cfg, bench);
+}
+
+// Compare the error and replay counters with what the wire showed
+bool test_counters(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
+  std::vector<std::pair<int, int>> stalled;
+  if (!parse_ports(cf.get("stall"), stalled)) {
+    bench.fail("bad stall line in the case file");
+    return false;
+  }
+  if (!bring_up(bench) || !apply_traffic(cf, bench)) return false;
+  if (!bench.run_cycles(uint64_t(cf.number("warm_up", 500)))) return false;
+
+  // Stall consumers until the senders have no credit left, then corrupt words
+  if (!stalled.empty()) {
+    block_ports(bench, stalled, true);
+    auto spent = [&] {
+      for (const auto &port : stalled) {
+        if (bench.remote_credits(1 - port.first, port.second) != 0) return false;
+      }
+      return true;
+    };
+    if (!bench.run_until(spent, 20000, "the stalled receive buffers to fill")) return false;
+    printf("  receive buffers full at link cycle %llu\n", (unsigned long long)bench.link_cycle());
+    bench.set_corrupt_rate(cf.number("stall_corrupt_rate", 0.0));
+    bench.aim_at_naks(int(cf.number("stall_naks", 0)));
+    bench.strict_nul_seq = false;
+    if (!bench.run_cycles(uint64_t(cf.number("stall_hold", 2000)))) return false;
+    bench.set_corrupt_rate(cfg.corrupt_rate);
+    block_ports(bench, stalled, false);
+    printf("  consumers released at link cycle %llu\n", (unsigned long long)bench.link_cycle());
+  }
+  if (!bench.run_cycles(uint64_t(cf.number("cycles", 6000)))) return false;
+
+  // Stop corrupting and let every replay finish before reading
+  bench.set_corrupt_rate(0.0);
+  printf("  drain\n");
+  if (!bench.drain(20000) || !bench.run_cycles(1000)) return false;
+  if (bench.aims_left() > 0) {
+    bench.fail(std::to_string(bench.aims_left()) + " aimed corruptions never found their word");
+    return false;
+  }
+
+  for (int d = 0; d < kDies; d++) {
+    int from = 1 - d;
+    const mh::WireMonitor &sent = *bench.wire[d];
+    uint32_t crc = 0, nak_sent = 0, nak_rcvd = 0, replay = 0, replayed = 0, timeout = 0;
+    uint32_t errors = 0, nulls = 0;
+    if (!read_counter(bench, d, MH_REG_CNT_CRC_ERR, "CRC errors", crc) ||
+        !read_counter(bench, d, MH_REG_CNT_NAK_SENT, "NAKs sent", nak_sent) ||
+        !read_counter(bench, d, MH_REG_CNT_NAK_RCVD, "NAKs received", nak_rcvd) ||
+        !read_counter(bench, d, MH_REG_CNT_REPLAY, "replays", replay) ||
+        !read_counter(bench, d, MH_REG_CNT_REPLAYED_FLIT, "replayed flits", replayed) ||
+        !read_counter(bench, d, MH_REG_CNT_TIMEOUT, "replay timeouts", timeout) ||
+        !read_counter(bench, d, MH_REG_CNT_NULL_DROP, "null drops", nulls) ||
+        !read_reg(bench, d, MH_REG_ERR_STATUS, errors)) {
+      return false;
+    }
+    printf("  %s wire: %llu bad words received, %llu NAK words sent, %llu NAK words received, "
+           "%llu replays, %llu replayed flits\n",
+           die_text(d).c_str(), (unsigned long long)bench.crc_bad_received[d],
+           (unsigned long long)sent.naks, (unsigned long long)bench.nak_received[d],
+           (unsigned long long)sent.replays, (unsigned long long)sent.replayed_flits);
+
+    // Compare each counter with the wire
+    if (!expect_value(bench, d, "CRC error counter", crc, bench.crc_bad_received[d]) ||
+        !expect_value(bench, d, "NAK-sent counter", nak_sent, sent.naks) ||
+        !expect_value(bench, d, "NAK-received counter", nak_rcvd, bench.nak_received[d]) ||
+        !expect_value(bench, d, "replay counter", replay, sent.replays) ||
+        !expect_value(bench, d, "replayed-flit counter", replayed, sent.replayed_flits) ||
+        !expect_value(bench, d, "null-drop counter", nulls,
+                      bench.model[d][mh::kChStr].nulls_dropped())) {
+      return false;
+    }
+    if (timeout > replay) {
+      bench.fail(die_text(d) + " counted more replay timeouts than replays");
+      return false;
+    }
+    if (bench.crc_bad_received[d] != bench.words_corrupted[from]) {
+      bench.fail(std::to_string(bench.words_corrupted[from] - bench.crc_bad_received[d]) +
+                 " corrupted words never reached " + die_text(d));
+      return false;
+    }
+
+    // Expect the CRC bit alone in ERR_STATUS, cleared by writing one
+    uint32_t expected = crc ? MH_ERR_CRC_MASK : 0;
+    if (!expect_value(bench, d, "ERR_STATUS", errors, expected)) return false;
+    if (expected) {
+      if (!write_reg(bench, d, MH_REG_ERR_STATUS, MH_ERR_CRC_MASK) ||
+          !read_reg(bench, d, MH_REG_ERR_STATUS, errors)) {
+        return false;
+      }
+      if (!expect_value(bench, d, "ERR_STATUS after a write of one", errors, 0)) return false;
+    }
+    if (!expect_zero(bench, d,
+                     {{MH_REG_CNT_PROTO_ERR, "protocol errors"},
+                      {MH_REG_CNT_RETRAIN, "retrains"},
+                      {MH_REG_CNT_SYNC_ERR, "sync errors"},
+                      {MH_REG_CNT_LOST_FLITS, "lost flits"}})) {
+      return false;
+    }
+  }
+
+  // Expect at least one timeout when NAKs were corrupted
+  if (cf.number("expect_timeouts", 0) != 0) {
+    uint32_t total = 0;
+    for (int d = 0; d < kDies; d++) {
+      uint32_t value = 0;
+      if (!read_reg(bench, d, MH_REG_CNT_TIMEOUT, value)) return false;
+      total += value;
+    }
+    if (total == 0) {
+      bench.fail("no replay timeout counted although NAKs were corrupted");
+      return false;
+    }
+  }
+  return credits_home(bench);
+}
+
+// Drop the PHY link while one side is active and the other is still in bring-up
+bool test_bring_up(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
+  auto half = [&] { return bench.wire[0]->active_seen != bench.wire[1]->active_seen; };
+  printf("  waiting for one side to go active\n");
+  if (!bench.run_until(half, 5000, "one side active and the other not")) return false;
+  int active = bench.wire[0]->active_seen ? 0 : 1;
+  uint64_t down = uint64_t(cf.number("drop_length", 100));
+  printf("  %s active at link cycle %llu, PHY link down for %llu link cycles\n",
+         die_text(active).c_str(), (unsigned long long)bench.link_cycle(),
+         (unsigned long long)down);
+  bench.strict_nul_seq = false;
+  bench.drop_link(true);
+  if (!bench.run_cycles(down)) return false;
+  bench.drop_link(false);
+  if (!bring_up(bench) || !apply_traffic(cf, bench)) return false;
+  if (!bench.run_cycles(uint64_t(cf.number("cycles", 4000)))) return false;
+  printf("  drain\n");
+  if (!bench.drain(20000) || !credits_home(bench)) return false;
+  for (int d = 0; d < kDies; d++) {
+    if (!expect_zero(bench, d, {{MH_REG_CNT_PROTO_ERR, "protocol errors"}})) return false;
+  }
+  return registers_at_end(cf, cfg, bench);
+}
+
+// Worst uncontended latency of every ratio pair, one die pair per ratio pair
+bool test_latency_table(const CaseFile &cf, const BenchConfig &base) {
+  std::vector<std::pair<int, int>> ratios;
+  std::stringstream list(cf.get("pairs", "1/1 7/8 1/4 31/32 8/31 1/2"));
+  std::string item;
+  while (list >> item) {
+    int p = 0, q = 0;
+    if (!parse_ratio(item, p, q)) {
+      printf("ERROR bad ratio %s in the case file\n", item.c_str());
+      return false;
+    }
+    ratios.emplace_back(p, q);
+  }
+
+  std::vector<std::string> rows;
+  bool ok = true;
+  for (size_t i = 0; i < ratios.size() && ok; i++) {
+    for (size_t j = i; j < ratios.size() && ok; j++) {
+      BenchConfig cfg = base;
+      cfg.p[0] = ratios[i].first;
+      cfg.q[0] = ratios[i].second;
+      cfg.p[1] = ratios[j].first;
+      cfg.q[1] = ratios[j].second;
+      cfg.phase[1] = int(cf.number("phase_b", 3));
+      printf("  pair %d/%d and %d/%d\n", cfg.p[0], cfg.q[0], cfg.p[1], cfg.q[1]);
+      // Start every pair from time zero and random state in a context of its own
+      VerilatedContext ctx;
+      ctx.fatalOnError(false);
+      ctx.randReset(2);
+      ctx.randSeed(int(base.seed));
+      Bench bench(cfg, &ctx);
+      bench.strict_nul_seq = true;
+
+      // Measure, then check every sample against the bounds
+      LatencyReport report;
+      int64_t period = mh::lcm64(cfg.q[0], cfg.q[1]);
+      ok = measure_isolated(cf, cfg, bench) &&
+           check_latency(bench, cfg, true, period, false, report) && bench.drain(2000);
+      if (!ok) {
+        printf("ERROR pair %d/%d and %d/%d: %s\n", cfg.p[0], cfg.q[0], cfg.p[1], cfg.q[1],
+               bench.error().c_str());
+        break;
+      }
+
+      // Report each direction against its own bounds
+      for (int from = 0; from < kDies; from++) {
+        int to = 1 - from;
+        Rat worst(0);
+        size_t samples = 0;
+        for (const LatencySample &sample : bench.latencies) {
+          if (sample.die != to) continue;
+          samples++;
+          if (worst < sample.latency) worst = sample.latency;
+        }
+        mh::LatencyBounds bound = mh::latency_bounds(cfg.p[from], cfg.q[from], cfg.p[to], cfg.q[to]);
+        char row[200];
+        snprintf(row, sizeof row, "| %5d/%-2d | %5d/%-2d | %7zu | %8.3f | %10.3f | %10.3f | %10.3f |",
+                 cfg.p[from], cfg.q[from], cfg.p[to], cfg.q[to], samples, worst.value(),
+                 bound.requirement_ab.value(), bound.requirement_bb.value(),
+                 bound.specification.value());
+        rows.push_back(row);
+        if (i == j) break;
+      }
+    }
+  }
+
+  // Print the table in link cycles, without the PHY delay
+  printf("\nWorst uncontended latency in link cycles, PHY delay %d excluded\n\n", base.delay);
+  printf("| From     | To       | Samples | Worst    | 8T+TfA+TfB | 8T+2TfB    | 8T+TfB     |\n");
+  printf("|----------|----------|---------|----------|------------|------------|------------|\n");
+  for (const std::string &row : rows) printf("%s\n", row.c_str());
+  return ok;
+}
+
+}  // namespace tb
