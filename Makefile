@@ -14,7 +14,7 @@ SLANG_FLAGS := -Weverything -Werror -Wno-sign-compare -Wno-sign-conversion \
   -Wno-arith-op-mismatch -Wno-bitwise-op-mismatch -Wno-empty-output-connection \
   -Wno-unused-port
 
-.PHONY: all lint elab test model clean
+.PHONY: all lint elab test formal model clean
 
 all: lint elab test
 
@@ -42,8 +42,15 @@ elab:
 test:
 	dv/run_tests.sh dv/tests/list dv/tests/known_issues
 
+# Prove the sequencer properties with SymbiYosys
+formal:
+	@mkdir -p $(BUILD)/formal
+	cd formal && sby -j 2 -f --prefix ../$(BUILD)/formal/mh_rseq mh_rseq.sby
+
+# Model-check the link protocol and the register crossing (outside CI)
 model:
 	$(MAKE) -C dv/protocol BUILD=$(abspath $(BUILD))/model
+	bash dv/unit/regs/run_model.sh
 
 clean:
 	rm -rf $(BUILD)
