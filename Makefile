@@ -14,7 +14,7 @@ SLANG_FLAGS := -Weverything -Werror -Wno-sign-compare -Wno-sign-conversion \
   -Wno-arith-op-mismatch -Wno-bitwise-op-mismatch -Wno-empty-output-connection \
   -Wno-unused-port
 
-.PHONY: all lint elab test formal model clean
+.PHONY: all lint elab test latency coverage formal model clean
 
 all: lint elab test
 
@@ -41,6 +41,14 @@ elab:
 # Run the unit and top-level tests
 test:
 	dv/run_tests.sh dv/tests/list dv/tests/known_issues
+
+# Measure line, branch and cover-point coverage over the test list
+coverage:
+	dv/coverage/run.sh dv/tests/list dv/tests/known_issues
+
+# Report the worst uncontended latency per ratio pair
+latency:
+	dv/tb/run_top.sh latency_table
 
 # Prove the sequencer properties with SymbiYosys
 formal:
