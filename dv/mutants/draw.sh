@@ -9,7 +9,8 @@ set -euo pipefail
 cd "$(dirname "$0")/../.."
 
 round=${1:-1}
-per_class=${PER_CLASS:-15}
+control_rows=${CONTROL_ROWS:-15}
+data_rows=${DATA_ROWS:-15}
 unit_cap=${UNIT_CAP:-4}
 seed=moosehead-d2d-mutants-$round
 table=dv/mutants/table.tsv
@@ -281,12 +282,14 @@ awk -F'\t' 'FILENAME == ARGV[1] { taken[$1 "\t" $2] = 1; next } !(($1 "\t" $2) i
 # Continue the numbering of the table
 next_id=1
 if [[ -e $table ]]; then
-  next_id=$(($(grep -v '^#' "$table" | awk 'NR > 1' | wc -l) + 1))
+  next_id=$(awk -F'\t' '$1 ~ /^m[0-9]+$/ { n = substr($1, 2) + 0; if (n > top) top = n } END { print top + 1 }' "$table")
 fi
 
 # Draw each class in shuffled order, capping each unit's share
 rows=()
 for class in control data; do
+  per_class=$control_rows
+  [[ $class == data ]] && per_class=$data_rows
   declare -A share=()
   taken=0
   while IFS=$'\t' read -r file number _ kind ops text; do
