@@ -14,7 +14,7 @@ SLANG_FLAGS := -Weverything -Werror -Wno-sign-compare -Wno-sign-conversion \
   -Wno-arith-op-mismatch -Wno-bitwise-op-mismatch -Wno-empty-output-connection \
   -Wno-unused-port
 
-.PHONY: all lint elab test latency coverage formal model clean
+.PHONY: all lint elab test latency coverage mutants formal model synth clean
 
 all: lint elab test
 
@@ -46,6 +46,10 @@ test:
 coverage:
 	dv/coverage/run.sh dv/tests/list dv/tests/known_issues
 
+# Apply each drawn fault to a copy and run the test that should catch it
+mutants:
+	dv/mutants/run.sh
+
 # Report the worst uncontended latency per ratio pair
 latency:
 	dv/tb/run_top.sh latency_table
@@ -54,6 +58,10 @@ latency:
 formal:
 	@mkdir -p $(BUILD)/formal
 	cd formal && sby -j 2 -f --prefix ../$(BUILD)/formal/mh_rseq mh_rseq.sby
+
+# Synthesize the full-size design for ASAP7 and time it at both corners
+synth:
+	syn/synth.sh $(BUILD)/synth
 
 # Model-check the link protocol and the register crossing (outside CI)
 model:

@@ -5,7 +5,10 @@ export DESIGN_NAME = mh_d2d
 export DESIGN_NICKNAME = mh_d2d
 
 export PROJECT_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
-export VERILOG_FILES = $(addprefix $(PROJECT_DIR)/,$(shell grep -v '^\s*$$' $(PROJECT_DIR)/rtl/mh_d2d.f))
+
+# Sources are read from RTL_ROOT/rtl, which syn/synth.sh sets to its snapshot
+export RTL_ROOT ?= $(PROJECT_DIR)
+export VERILOG_FILES = $(addprefix $(RTL_ROOT)/,$(shell grep -v '^\s*$$' $(RTL_ROOT)/rtl/mh_d2d.f))
 export SDC_FILE = $(PROJECT_DIR)/syn/constraints.sdc
 
 export SYNTH_HDL_FRONTEND = slang

@@ -2,18 +2,19 @@
 
 current_design mh_d2d
 
-set link_period 3125
+# The flow takes the period for abc from the first clk_period line
+set clk_period 3125
 set apb_period 10000
 set io_max 0.40
 set io_min 0.05
 
 # Clocks
-create_clock -name lnk_clk -period $link_period [get_ports i_lnk_clk]
+create_clock -name lnk_clk -period $clk_period [get_ports i_lnk_clk]
 create_clock -name apb_clk -period $apb_period [get_ports i_apb_clk]
 
 # The fabric clock runs at p/q of the link clock from the same PLL. It is timed
 # at the link period as a synchronous partner, which is its worst case at 1/1.
-create_clock -name fab_clk -period $link_period [get_ports i_fab_clk]
+create_clock -name fab_clk -period $clk_period [get_ports i_fab_clk]
 
 # The APB clock is unrelated to the PLL; its paths cross on synchronizers only
 set_clock_groups -asynchronous -group {lnk_clk fab_clk} -group {apb_clk}
@@ -28,8 +29,8 @@ set apb_outputs [get_ports {o_apb_*}]
 
 # Separate minimum and maximum delays on every port
 foreach {clock period inputs outputs} [list \
-    lnk_clk $link_period $link_inputs $link_outputs \
-    fab_clk $link_period $fab_inputs $fab_outputs \
+    lnk_clk $clk_period $link_inputs $link_outputs \
+    fab_clk $clk_period $fab_inputs $fab_outputs \
     apb_clk $apb_period $apb_inputs $apb_outputs] {
   set_input_delay -max [expr {$period * $io_max}] -clock $clock $inputs
   set_input_delay -min [expr {$period * $io_min}] -clock $clock $inputs

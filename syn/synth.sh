@@ -1,0 +1,82 @@
+#!/usr/bin/env bash
+# Synthesis and static timing of mh_d2d
+
+set -euo pipefail
+
+root=$(cd "$(dirname "${BASH_SOURCE[0]}")/.." && pwd)
+build=$(mkdir -p "${1:-$root/build/synth}" && cd "${1:-$root/build/synth}" && pwd)
+jobs=${JOBS:-4}
+
+fail() {
+  echo "synth: FAIL: $*" >&2
+  exit 1
+}
+
+# Check the tools
+[[ -n "${FLOW_HOME:-}" && -f "$FLOW_HOME/Makefile" ]] || fail "FLOW_HOME does not point to the OpenROAD flow"
+for tool in yosys openroad make; do
+  command -v "$tool" > /dev/null || fail "$tool is not on PATH"
+done
+
+# Abc hangs under a long TMPDIR
+export TMPDIR=/tmp
+
+# Copy the sources so that edits during the run cannot reach it
+echo "synth: copying rtl/ into $build/snapshot"
+rm -rf "$build/snapshot" "$build/flow" "$build/sta.log"
+mkdir -p "$build/snapshot"
+cp -r "$root/rtl" "$build/snapshot/rtl"
+{
+  git -C "$root" rev-parse HEAD 2> /dev/null || echo "no git revision"
+  git -C "$root" status --porcelain -- rtl 2> /dev/null || true
+} > "$build/snapshot/revision.txt"
+echo "synth: snapshot of revision $(head -1 "$build/snapshot/revision.txt")," \
+  "$(($(wc -l < "$build/snapshot/revision.txt") - 1)) rtl/ files differ from it"
+
+flow=(make -C "$FLOW_HOME" --no-print-directory
+  DESIGN_CONFIG="$root/syn/config.mk"
+  WORK_HOME="$build/flow"
+  RTL_ROOT="$build/snapshot"
+  NUM_CORES="$jobs")
+
+# Run the stock synthesis step
+echo "synth: running Yosys through the OpenROAD flow, log in $build/flow/logs"
+"${flow[@]}" synth > "$build/flow.log" 2>&1 || {
+  tail -n 30 "$build/flow.log" >&2
+  fail "flow synthesis stopped, see $build/flow.log"
+}
+results="$build/flow/results/asap7/mh_d2d/base"
+reports="$build/flow/reports/asap7/mh_d2d/base"
+[[ -s "$results/1_2_yosys.v" ]] || fail "no netlist in $results"
+[[ -s "$reports/synth_stat.txt" ]] || fail "no cell statistics in $reports"
+
+# Time the netlist at both corners
+echo "synth: running OpenSTA at the WC and BC corners"
+"${flow[@]}" run RUN_SCRIPT="$root/syn/sta.tcl" RUN_LOG_NAME_STEM=sta \
+  > "$build/sta.log" 2>&1 || {
+  tail -n 30 "$build/sta.log" >&2
+  fail "timing analysis stopped, see $build/sta.log"
+}
+timing="$reports/sta_summary.txt"
+[[ -s "$timing" ]] || fail "no timing summary in $reports"
+
+# Print the area figures
+cells=$(awk '/^ *[0-9]+ +[0-9.E+-]+ +cells$/ {print $1; exit}' "$reports/synth_stat.txt")
+[[ "$cells" =~ ^[0-9]+$ ]] || fail "cell count not found in synth_stat.txt"
+flops=$(awk '/^ *[0-9]+ +[0-9.E+-]+ +DFF/ {sum += $1} END {print sum + 0}' "$reports/synth_stat.txt")
+macros=$(grep -c '^ *fakeram7_64x256 ' "$results/1_2_yosys.v" || true)
+[[ "$macros" -gt 0 ]] || fail "the replay buffer did not map to fakeram7_64x256 macros"
+echo
+echo "Cells: $cells, of which $flops flip-flops"
+echo "Memory macros: $macros fakeram7_64x256"
+grep -E '^ *fakeram7_64x256 ' "$results/1_2_yosys.v" | awk '{sub(/^\\/, "", $2); print "  " $2}'
+
+# Print the timing summary, which must hold every section
+for section in "Worst slack per corner" "Worst setup slack per clock pair" "Worst setup paths"; do
+  grep -q "^$section" "$timing" || fail "section '$section' missing from $timing"
+done
+echo
+cat "$timing"
+grep -q '^end of report' "$timing" || fail "timing summary incomplete"
+echo
+echo "synth: done, netlist and reports in $build/flow"
