@@ -25,23 +25,24 @@ r31_32_cover: depth 200
 smtbmc yices
 
 [script]
-r1_1: read_slang -DSYNTHESIS mh_pkg.sv mh_sync.sv mh_rseq.sv mh_rseq_prop.sv --top mh_rseq_prop -G P=1 -G Q=1
-r1_1_cover: read_slang -DSYNTHESIS mh_pkg.sv mh_sync.sv mh_rseq.sv mh_rseq_prop.sv --top mh_rseq_prop -G P=1 -G Q=1
-r1_2: read_slang -DSYNTHESIS mh_pkg.sv mh_sync.sv mh_rseq.sv mh_rseq_prop.sv --top mh_rseq_prop -G P=1 -G Q=2
-r2_3: read_slang -DSYNTHESIS mh_pkg.sv mh_sync.sv mh_rseq.sv mh_rseq_prop.sv --top mh_rseq_prop -G P=2 -G Q=3
-r3_4: read_slang -DSYNTHESIS mh_pkg.sv mh_sync.sv mh_rseq.sv mh_rseq_prop.sv --top mh_rseq_prop -G P=3 -G Q=4
-r5_7: read_slang -DSYNTHESIS mh_pkg.sv mh_sync.sv mh_rseq.sv mh_rseq_prop.sv --top mh_rseq_prop -G P=5 -G Q=7
-r7_8: read_slang -DSYNTHESIS mh_pkg.sv mh_sync.sv mh_rseq.sv mh_rseq_prop.sv --top mh_rseq_prop -G P=7 -G Q=8
-r7_8_cover: read_slang -DSYNTHESIS mh_pkg.sv mh_sync.sv mh_rseq.sv mh_rseq_prop.sv --top mh_rseq_prop -G P=7 -G Q=8
-r1_4: read_slang -DSYNTHESIS mh_pkg.sv mh_sync.sv mh_rseq.sv mh_rseq_prop.sv --top mh_rseq_prop -G P=1 -G Q=4
-r8_31: read_slang -DSYNTHESIS mh_pkg.sv mh_sync.sv mh_rseq.sv mh_rseq_prop.sv --top mh_rseq_prop -G P=8 -G Q=31
-r31_32: read_slang -DSYNTHESIS mh_pkg.sv mh_sync.sv mh_rseq.sv mh_rseq_prop.sv --top mh_rseq_prop -G P=31 -G Q=32
-r31_32_cover: read_slang -DSYNTHESIS mh_pkg.sv mh_sync.sv mh_rseq.sv mh_rseq_prop.sv --top mh_rseq_prop -G P=31 -G Q=32
-r3_5: read_slang -DSYNTHESIS mh_pkg.sv mh_sync.sv mh_rseq.sv mh_rseq_prop.sv --top mh_rseq_prop -G P=3 -G Q=5
+r1_1: read_slang -DSYNTHESIS mh_pkg.sv mh_sync.sv mh_rseq.sv mh_rstc.sv mh_rseq_prop.sv --top mh_rseq_prop -G P=1 -G Q=1
+r1_1_cover: read_slang -DSYNTHESIS mh_pkg.sv mh_sync.sv mh_rseq.sv mh_rstc.sv mh_rseq_prop.sv --top mh_rseq_prop -G P=1 -G Q=1
+r1_2: read_slang -DSYNTHESIS mh_pkg.sv mh_sync.sv mh_rseq.sv mh_rstc.sv mh_rseq_prop.sv --top mh_rseq_prop -G P=1 -G Q=2
+r2_3: read_slang -DSYNTHESIS mh_pkg.sv mh_sync.sv mh_rseq.sv mh_rstc.sv mh_rseq_prop.sv --top mh_rseq_prop -G P=2 -G Q=3
+r3_4: read_slang -DSYNTHESIS mh_pkg.sv mh_sync.sv mh_rseq.sv mh_rstc.sv mh_rseq_prop.sv --top mh_rseq_prop -G P=3 -G Q=4
+r5_7: read_slang -DSYNTHESIS mh_pkg.sv mh_sync.sv mh_rseq.sv mh_rstc.sv mh_rseq_prop.sv --top mh_rseq_prop -G P=5 -G Q=7
+r7_8: read_slang -DSYNTHESIS mh_pkg.sv mh_sync.sv mh_rseq.sv mh_rstc.sv mh_rseq_prop.sv --top mh_rseq_prop -G P=7 -G Q=8
+r7_8_cover: read_slang -DSYNTHESIS mh_pkg.sv mh_sync.sv mh_rseq.sv mh_rstc.sv mh_rseq_prop.sv --top mh_rseq_prop -G P=7 -G Q=8
+r1_4: read_slang -DSYNTHESIS mh_pkg.sv mh_sync.sv mh_rseq.sv mh_rstc.sv mh_rseq_prop.sv --top mh_rseq_prop -G P=1 -G Q=4
+r8_31: read_slang -DSYNTHESIS mh_pkg.sv mh_sync.sv mh_rseq.sv mh_rstc.sv mh_rseq_prop.sv --top mh_rseq_prop -G P=8 -G Q=31
+r31_32: read_slang -DSYNTHESIS mh_pkg.sv mh_sync.sv mh_rseq.sv mh_rstc.sv mh_rseq_prop.sv --top mh_rseq_prop -G P=31 -G Q=32
+r31_32_cover: read_slang -DSYNTHESIS mh_pkg.sv mh_sync.sv mh_rseq.sv mh_rstc.sv mh_rseq_prop.sv --top mh_rseq_prop -G P=31 -G Q=32
+r3_5: read_slang -DSYNTHESIS mh_pkg.sv mh_sync.sv mh_rseq.sv mh_rstc.sv mh_rseq_prop.sv --top mh_rseq_prop -G P=3 -G Q=5
 prep -top mh_rseq_prop
 
 [files]
 ../rtl/mh_pkg.sv
 ../rtl/mh_sync.sv
 ../rtl/mh_rseq.sv
+../rtl/mh_rstc.sv
 mh_rseq_prop.sv

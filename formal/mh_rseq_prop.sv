@@ -64,13 +64,28 @@ module mh_rseq_prop
   logic fab_run;
   logic fab_start;
   logic [XING_IDX_BITS-1:0] fab_idx;
+  logic fab_rd_en;
+  logic stop;
+  logic stopped;
+  logic lnk_rst_n;
+
+  // The link reset request goes through the reset controller as in the top
+  mh_rstc u_rstc (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_lnk_rst_n),
+      .o_stop   (stop),
+      .i_stopped(stopped),
+      .o_rst_n  (lnk_rst_n)
+  );
 
   // The fabric half runs on the link clock here, which only serves the handshake
   mh_rseq u_rseq (
       .i_lnk_clk    (i_clk),
-      .i_lnk_rst_n  (i_lnk_rst_n),
+      .i_lnk_rst_n  (lnk_rst_n),
       .i_fab_clk    (i_clk),
       .i_fab_rst_n  (i_fab_rst_n),
+      .i_stop       (stop),
+      .o_stopped    (stopped),
       .i_sync       (sync),
       .i_run_p      (RATIO_BITS'(P)),
       .i_run_q      (RATIO_BITS'(Q)),
@@ -98,8 +113,21 @@ module mh_rseq_prop
       .o_rx_wr_idx  (rx_wr_idx),
       .o_fab_run    (fab_run),
       .o_fab_start  (fab_start),
-      .o_fab_idx    (fab_idx)
+      .o_fab_idx    (fab_idx),
+      .o_fab_rd_en  (fab_rd_en)
   );
+
+  // Check only once the link logic has left its power-up state through a reset
+  logic reset_seen_r = 1'b0;
+  logic checking;
+
+  always_ff @(posedge i_clk) begin
+    if (!lnk_rst_n) begin
+      reset_seen_r <= 1'b1;
+    end
+  end
+
+  assign checking = !first_r && reset_seen_r;
 
   // Phase of the cycles two ahead and one behind
   logic [PHASE_BITS-1:0] ahead2;
@@ -115,6 +143,7 @@ module mh_rseq_prop
   logic [2:0][XING_IDX_BITS-1:0] wr_idx_r;
   logic [XING_IDX_BITS-1:0] last_wr_idx_r;
   logic run_seen_r = 1'b0;
+  logic [2:0] run_writes_r = '0;
 
   always_ff @(posedge i_clk) begin
     wr_hist_r <= {wr_hist_r[1:0], rx_wr_en};
@@ -122,10 +151,56 @@ module mh_rseq_prop
     if (rx_wr_en) begin
       last_wr_idx_r <= rx_wr_idx;
     end
-    if (!i_lnk_rst_n) begin
+    if (!lnk_rst_n) begin
       run_seen_r <= 1'b0;
     end else if (lnk_start) begin
       run_seen_r <= 1'b1;
+    end
+
+    // Count receive writes of the run up to one past its priming lap
+    if (!lnk_rst_n || (lnk_start && !xing_run)) begin
+      run_writes_r <= 3'(lnk_start);
+    end else if (rx_wr_en && run_writes_r <= 3'(XING_SLOTS)) begin
+      run_writes_r <= run_writes_r + 1'b1;
+    end
+  end
+
+  // Position of each fabric edge in its run, counted to the end of the priming lap
+  logic fab_ran_r = 1'b0;
+  logic [2:0] fab_lap_r = '0;
+  logic [2:0] fab_pos;
+
+  assign fab_pos = (fab_run && !fab_ran_r) ? '0 : fab_lap_r;
+
+  always_ff @(posedge i_clk) begin
+    fab_ran_r <= fab_run;
+    if (!fab_run) begin
+      fab_lap_r <= '0;
+    end else if (fab_pos < 3'(XING_SLOTS)) begin
+      fab_lap_r <= fab_pos + 1'b1;
+    end else begin
+      fab_lap_r <= fab_pos;
+    end
+  end
+
+  // Receive writes of a priming lap in the last three cycles
+  logic [2:0] wr_prime_r = '0;
+  logic wr_prime;
+
+  assign wr_prime = rx_wr_en && ((lnk_start && !xing_run) || (run_writes_r < 3'(XING_SLOTS)));
+
+  always_ff @(posedge i_clk) begin
+    wr_prime_r <= {wr_prime_r[1:0], wr_prime};
+  end
+
+  // Stop seen through while it is held
+  logic closed_r = 1'b0;
+
+  always_ff @(posedge i_clk) begin
+    if (!stop) begin
+      closed_r <= 1'b0;
+    end else if (stopped) begin
+      closed_r <= 1'b1;
     end
   end
 
@@ -144,16 +219,16 @@ module mh_rseq_prop
       prev_tx_count_r <= tx_count_r;
       prev_rx_count_r <= rx_count_r;
       steady_r        <= {steady_r[1:0], steady_now_r};
-      steady_now_r    <= xing_run && i_lnk_rst_n;
+      steady_now_r    <= xing_run && lnk_rst_n && (run_writes_r > 3'(XING_SLOTS));
     end else begin
       tx_count_r   <= tx_count_r + 7'(tx_rd_en);
       rx_count_r   <= rx_count_r + 7'(rx_wr_en);
-      steady_now_r <= steady_now_r && xing_run && i_lnk_rst_n;
+      steady_now_r <= steady_now_r && xing_run && lnk_rst_n;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (!first_r) begin
+    if (checking) begin
       // Receive write only one to two link periods before a fabric edge
       a_rx_margin : assert (!rx_wr_en || IN_MASK[ahead2]);
 
@@ -182,12 +257,22 @@ module mh_rseq_prop
 
       // No enable before lock
       a_locked : assert (locked || (!tx_rd_en && !rx_wr_en));
+
+      // Once the stop is seen through, the fabric half stays stopped, and the
+      // link logic is reset only then
+      a_stop_closed : assert (!closed_r || !fab_run);
+      a_reset_closed : assert (lnk_rst_n || !fab_run);
+
+      // The first lap of a run from a stop is written but not read
+      a_fab_prime : assert (!fab_run || (fab_rd_en == (fab_pos >= 3'(XING_SLOTS))));
+
+      a_tx_prime : assert (!tx_rd_en || (ON_MASK[phase_r] ? !wr_prime_r[1] : !wr_prime_r[2]));
     end
   end
 
   // Reach a steady run
   always_ff @(posedge i_clk) begin
-    if (!first_r) begin
+    if (checking) begin
       c_steady : cover (phase_r == '0 && steady_now_r && steady_r[0] && steady_r[1]);
     end
   end

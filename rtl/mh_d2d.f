@@ -5,6 +5,7 @@ rtl/mh_sync.sv
 rtl/mh_ram_sp.sv
 rtl/mh_xing.sv
 rtl/mh_rseq.sv
+rtl/mh_rstc.sv
 rtl/mh_chan.sv
 rtl/mh_pack_txq.sv
 rtl/mh_pack_arb.sv
@@ -18,4 +19,5 @@ rtl/mh_regs_reset.sv
 rtl/mh_regs_apb.sv
 rtl/mh_regs_file.sv
 rtl/mh_regs.sv
+rtl/mh_probe.sv
 rtl/mh_d2d.sv

@@ -69,6 +69,11 @@ module mh_d2d
     output logic o_irq
 );
 
+  // Link-domain reset
+  logic lnk_rst_n;
+  logic lnk_stop;
+  logic fab_stopped;
+
   // Sequencer outputs
   logic xing_lnk_start;
   logic tx_rd_en;
@@ -78,6 +83,7 @@ module mh_d2d
   logic fab_run;
   logic fab_start;
   logic [XING_IDX_BITS-1:0] fab_idx;
+  logic fab_rd_en;
   logic seq_locked;
   logic xing_run;
   logic sync_err;
@@ -153,12 +159,32 @@ module mh_d2d
   logic [RATIO_BITS-1:0] pend_p;
   logic [RATIO_BITS-1:0] pend_q;
 
+  // Latency probe
+  logic probe_arm;
+  logic probe_channel;
+  logic [CLASS_BITS-1:0] probe_class;
+  logic probe_tx_done;
+  logic [mh_regs_pkg::PROBE_TIME_BITS-1:0] probe_tx_time;
+  logic probe_rx_done;
+  logic [mh_regs_pkg::PROBE_TIME_BITS-1:0] probe_rx_time;
+
+  // Link-domain reset, applied once the fabric ports are closed
+  mh_rstc u_rstc (
+      .i_clk    (i_lnk_clk),
+      .i_rst_n  (i_lnk_rst_n),
+      .o_stop   (lnk_stop),
+      .i_stopped(fab_stopped),
+      .o_rst_n  (lnk_rst_n)
+  );
+
   // Sequencer
   mh_rseq u_rseq (
       .i_lnk_clk    (i_lnk_clk),
-      .i_lnk_rst_n  (i_lnk_rst_n),
+      .i_lnk_rst_n  (lnk_rst_n),
       .i_fab_clk    (i_fab_clk),
       .i_fab_rst_n  (i_fab_rst_n),
+      .i_stop       (lnk_stop),
+      .o_stopped    (fab_stopped),
       .i_sync       (i_lnk_sync),
       .i_run_p      (i_ratio_p),
       .i_run_q      (i_ratio_q),
@@ -186,7 +212,8 @@ module mh_d2d
       .o_rx_wr_idx  (rx_wr_idx),
       .o_fab_run    (fab_run),
       .o_fab_start  (fab_start),
-      .o_fab_idx    (fab_idx)
+      .o_fab_idx    (fab_idx),
+      .o_fab_rd_en  (fab_rd_en)
   );
 
   // Channels and their crossings
@@ -200,7 +227,7 @@ module mh_d2d
         .i_wr_idx  (fab_idx),
         .i_wr_data (tx_slot_wr[ch]),
         .i_rd_clk  (i_lnk_clk),
-        .i_rd_rst_n(i_lnk_rst_n),
+        .i_rd_rst_n(lnk_rst_n),
         .i_rd_en   (tx_rd_en),
         .i_rd_idx  (tx_rd_idx),
         .o_rd_ok   (tx_slot_ok[ch]),
@@ -211,13 +238,13 @@ module mh_d2d
         .WIDTH($bits(mh_rx_slot_t))
     ) u_rx_xing (
         .i_wr_clk  (i_lnk_clk),
-        .i_wr_rst_n(i_lnk_rst_n),
+        .i_wr_rst_n(lnk_rst_n),
         .i_wr_en   (rx_wr_en),
         .i_wr_idx  (rx_wr_idx),
         .i_wr_data (rx_slot_wr[ch]),
         .i_rd_clk  (i_fab_clk),
         .i_rd_rst_n(i_fab_rst_n),
-        .i_rd_en   (fab_run),
+        .i_rd_en   (fab_rd_en),
         .i_rd_idx  (fab_idx),
         .o_rd_ok   (rx_slot_ok[ch]),
         .o_rd_data (rx_slot_rd[ch])
@@ -288,7 +315,7 @@ module mh_d2d
   // Flit assembly
   mh_pack u_pack (
       .i_clk           (i_lnk_clk),
-      .i_rst_n         (i_lnk_rst_n),
+      .i_rst_n         (lnk_rst_n),
       .i_txs_ok        (tx_slot_ok),
       .i_txs           (tx_slot_rd),
       .i_xing_start    (xing_lnk_start),
@@ -313,7 +340,7 @@ module mh_d2d
   // Flit reassembly
   mh_unpack u_unpack (
       .i_clk           (i_lnk_clk),
-      .i_rst_n         (i_lnk_rst_n),
+      .i_rst_n         (lnk_rst_n),
       .i_rx_word       (rx_word),
       .i_rx_accept     (rx_accept),
       .i_xing_start    (xing_lnk_start),
@@ -332,7 +359,7 @@ module mh_d2d
   // Replay and CRC
   mh_retry u_retry (
       .i_clk              (i_lnk_clk),
-      .i_rst_n            (i_lnk_rst_n),
+      .i_rst_n            (lnk_rst_n),
       .i_body_valid       (body_valid),
       .i_body             (body),
       .o_body_ready       (body_ready),
@@ -367,7 +394,7 @@ module mh_d2d
   // Link control
   mh_lctl u_lctl (
       .i_clk          (i_lnk_clk),
-      .i_rst_n        (i_lnk_rst_n),
+      .i_rst_n        (lnk_rst_n),
       .o_phy_link_en  (o_phy_link_en),
       .i_phy_link_up  (i_phy_link_up),
       .i_phy_rx_data  (i_phy_rx_data),
@@ -398,12 +425,42 @@ module mh_d2d
       .i_xing_run     (xing_run)
   );
 
+  // Latency probe
+  mh_probe #(
+      .STAMP_BITS(mh_regs_pkg::PROBE_STAMP_BITS),
+      .FRAC_BITS (mh_regs_pkg::PROBE_FRAC_BITS)
+  ) u_probe (
+      .i_clk       (i_lnk_clk),
+      .i_rst_n     (lnk_rst_n),
+      .i_sync      (i_lnk_sync),
+      .i_act_p     (act_p),
+      .i_act_q     (act_q),
+      .i_arm       (probe_arm),
+      .i_channel   (probe_channel),
+      .i_class     (probe_class),
+      .i_txs_ok    (tx_slot_ok),
+      .i_txs       (tx_slot_rd),
+      .i_body_valid(body_valid),
+      .i_body_ready(body_ready),
+      .i_body      (body),
+      .i_rx_accept (rx_accept),
+      .i_rx_body   (mh_body_t'(rx_word[BODY_BITS-1:0])),
+      .i_rx_wr_en  (rx_wr_en),
+      .i_rxs_valid (rxs_valid),
+      .i_rxs_msg   (rxs_msg),
+      .i_clean     (link_clean),
+      .o_tx_done   (probe_tx_done),
+      .o_tx_time   (probe_tx_time),
+      .o_rx_done   (probe_rx_done),
+      .o_rx_time   (probe_rx_time)
+  );
+
   // Registers
   mh_regs u_regs (
       .i_apb_clk          (i_apb_clk),
       .i_apb_rst_n        (i_apb_rst_n),
       .i_lnk_clk          (i_lnk_clk),
-      .i_lnk_rst_n        (i_lnk_rst_n),
+      .i_lnk_rst_n        (lnk_rst_n),
       .i_psel             (i_apb_psel),
       .i_penable          (i_apb_penable),
       .i_pwrite           (i_apb_pwrite),
@@ -436,6 +493,13 @@ module mh_d2d
       .i_tx_lat           (tx_lat),
       .i_rx_lat           (rx_lat),
       .i_rem_cred         (rem_cred),
+      .o_probe_arm        (probe_arm),
+      .o_probe_channel    (probe_channel),
+      .o_probe_class      (probe_class),
+      .i_probe_tx_done    (probe_tx_done),
+      .i_probe_tx_time    (probe_tx_time),
+      .i_probe_rx_done    (probe_rx_done),
+      .i_probe_rx_time    (probe_rx_time),
       .i_evt_crc_err      (evt_crc_err),
       .i_evt_nak_sent     (evt_nak_sent),
       .i_evt_nak_rcvd     (evt_nak_rcvd),

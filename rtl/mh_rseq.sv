@@ -8,6 +8,10 @@ module mh_rseq
     input logic i_fab_clk,
     input logic i_fab_rst_n,
 
+    // Port close ahead of a link reset
+    input  logic i_stop,
+    output logic o_stopped,
+
     // PLL sync, one link cycle at the first cycle of each hyperperiod
     input logic i_sync,
 
@@ -46,10 +50,12 @@ module mh_rseq
     // Fabric half
     output logic                     o_fab_run,
     output logic                     o_fab_start,
-    output logic [XING_IDX_BITS-1:0] o_fab_idx
+    output logic [XING_IDX_BITS-1:0] o_fab_idx,
+    output logic                     o_fab_rd_en
 );
 
   localparam int unsigned SUM_BITS = RATIO_BITS + 1;
+  localparam logic [XING_IDX_BITS-1:0] PRIME_LAST = XING_IDX_BITS'(XING_SLOTS - 1);
 
   // One link cycle of the schedule
   typedef struct packed {
@@ -57,8 +63,10 @@ module mh_rseq
     logic on_edge;
     logic slot;
     logic first;
+    logic fresh;
     logic load;
     logic hold;
+    logic prime;
     logic [XING_IDX_BITS-1:0] idx;
   } cycle_t;
 
@@ -88,19 +96,25 @@ module mh_rseq
   logic [RATIO_BITS-1:0] look_phase_r;
   logic [RATIO_BITS-1:0] look_accum_r;
   logic look_run_r;
+  logic look_prime_r;
   logic [XING_IDX_BITS-1:0] look_idx_r;
   // Link cycles two ahead, one ahead and current, then the one behind
   cycle_t plan_r;
   cycle_t next_r;
-  // The start and load flags of the current cycle feed only the checks
+  // Some flags of the current cycle feed only the checks
   /* verilator lint_off UNUSEDSIGNAL */
   cycle_t now_r;
   /* verilator lint_on UNUSEDSIGNAL */
   logic last_slot_r;
   logic last_on_edge_r;
   logic last_hold_r;
+  logic last_prime_r;
   logic [XING_IDX_BITS-1:0] last_idx_r;
   logic fab_go_r;
+  logic echo_ok_r;
+  logic fab_go_fresh_r;
+  logic fab_go_prime_r;
+  logic [XING_IDX_BITS-1:0] fab_go_idx_r;
   logic xing_run_r;
   logic sync_err_r;
   logic switch_seen_r;
@@ -115,11 +129,14 @@ module mh_rseq
 
   logic run_ratio_ok;
   logic sync_bad;
+  logic fab_stopped;
+  logic fresh_go;
   logic halt;
   logic look_bound;
   logic look_edge;
   logic switch_now;
-  logic run_ok;
+  logic start_ok;
+  logic fresh;
   logic hp_run;
   logic [RATIO_BITS-1:0] step_p;
   logic [RATIO_BITS-1:0] step_q;
@@ -136,12 +153,17 @@ module mh_rseq
   logic tx_on_edge;
   logic tx_late;
   logic tx_hold;
+  logic stop_r;
+  logic load_now;
   logic switch_rise;
 
   // Fabric domain state
   logic fab_allow;
   logic fab_run;
   logic fab_run_r;
+  logic fab_prime;
+  logic fab_prime_r;
+  logic [XING_IDX_BITS-1:0] fab_idx;
   logic [XING_IDX_BITS-1:0] fab_idx_r;
 
   // Check the sync pulse against the schedule. A bad pulse only clears the
@@ -149,14 +171,31 @@ module mh_rseq
   assign run_ratio_ok = ratio_valid(i_run_p, i_run_q);
   assign sync_bad = locked_r && (i_sync != now_r.bound);
 
-  // Stop the link side at once on a sync error or a fabric half not armed
-  assign halt = sync_bad || !armed || !locked_r;
+  // Take the echo as the fabric state only once it covers the last start of
+  // a run from a stop. Such a start launched while the echo still shows an
+  // earlier stop reaches the fabric half anyway, and the echo of its start
+  // edge comes two cycles later. Restarts at a ratio switch do not start a
+  // stopped fabric half.
+  assign fresh_go = fab_go_r && fab_go_fresh_r;
+
+  always_ff @(posedge i_lnk_clk) begin
+    if (!i_lnk_rst_n) begin
+      echo_ok_r <= 1'b0;
+    end else begin
+      echo_ok_r <= !fresh_go;
+    end
+  end
+
+  assign fab_stopped = !armed && echo_ok_r && !fresh_go;
+
+  // Stop the link side at once on a sync error or a stopped fabric half
+  assign halt = sync_bad || fab_stopped || !locked_r;
 
   // Bresenham step for the link cycle three ahead
   assign look_bound = (look_phase_r == '0);
   assign look_sum = {1'b0, look_accum_r} + {1'b0, look_p_r};
   assign look_edge = (look_accum_r == '0) || (look_sum > {1'b0, look_q_r});
-  assign switch_now = locked_r && look_bound && switch_req_r;
+  assign switch_now = locked_r && look_bound && switch_req_r && !i_stop;
   assign step_p = switch_now ? i_pend_p : look_p_r;
   assign step_q = switch_now ? i_pend_q : look_q_r;
   assign step_sum = {1'b0, look_accum_r} + {1'b0, step_p};
@@ -166,9 +205,12 @@ module mh_rseq
       (step_sum >= {1'b0, step_q}) ? RATIO_BITS'(step_sum - {1'b0, step_q}) :
       step_sum[RATIO_BITS-1:0];
 
-  // Start or continue a run only at a boundary
-  assign run_ok = locked_r && allow_r && !halt;
-  assign hp_run = look_bound ? run_ok : look_run_r && !halt;
+  // Start a run only at a boundary, and none while the ports close for a
+  // link reset. A running one goes on until the fabric half is seen stopped,
+  // so that every slot the fabric side wrote is still read.
+  assign start_ok = locked_r && allow_r && !halt && !i_stop;
+  assign fresh = look_bound && !look_run_r && start_ok;
+  assign hp_run = look_run_r ? !halt : fresh;
 
   // Plan that cycle and advance the pipeline
   always_comb begin
@@ -176,9 +218,14 @@ module mh_rseq
     plan_nxt.bound   = look_bound;
     plan_nxt.on_edge = (look_accum_r == '0);
     plan_nxt.slot    = look_edge && hp_run;
-    plan_nxt.first   = look_bound && run_ok && (!look_run_r || switch_now);
+    plan_nxt.first   = fresh || (look_bound && look_run_r && switch_now && !halt);
     plan_nxt.load    = switch_now;
-    plan_nxt.idx     = plan_nxt.first ? '0 : look_idx_r;
+
+    // A run from a stop begins with a priming lap at index 0. A run
+    // restarted by a ratio switch keeps its index and priming state.
+    plan_nxt.fresh   = fresh;
+    plan_nxt.idx     = fresh ? '0 : look_idx_r;
+    plan_nxt.prime   = fresh || look_prime_r;
 
     next_nxt         = plan_r;
     next_nxt.hold    = plan_r.slot && i_hold;
@@ -212,6 +259,7 @@ module mh_rseq
       look_phase_r <= '0;
       look_accum_r <= '0;
       look_run_r   <= 1'b0;
+      look_prime_r <= 1'b0;
       look_idx_r   <= '0;
       plan_r       <= '0;
       next_r       <= '0;
@@ -249,7 +297,8 @@ module mh_rseq
         look_q_r <= i_pend_q;
       end
       if (plan_nxt.slot) begin
-        look_idx_r <= plan_nxt.idx + 1'b1;
+        look_idx_r   <= plan_nxt.idx + 1'b1;
+        look_prime_r <= plan_nxt.prime && (plan_nxt.idx != PRIME_LAST);
       end
       plan_r     <= plan_nxt;
       next_r     <= next_nxt;
@@ -260,31 +309,60 @@ module mh_rseq
     end
   end
 
+  // Pass the index and flags of a start to the fabric half
+  always_ff @(posedge i_lnk_clk) begin
+    if (!i_lnk_rst_n) begin
+      fab_go_idx_r   <= '0;
+      fab_go_fresh_r <= 1'b0;
+      fab_go_prime_r <= 1'b0;
+    end else if (plan_r.slot && plan_r.first && !halt) begin
+      fab_go_fresh_r <= plan_r.fresh;
+      fab_go_idx_r   <= plan_r.idx;
+      fab_go_prime_r <= plan_r.prime;
+    end
+  end
+
   // Keep the cycle behind for reads of edges inside a cycle
   always_ff @(posedge i_lnk_clk) begin
     if (!i_lnk_rst_n) begin
       last_slot_r    <= 1'b0;
       last_on_edge_r <= 1'b0;
       last_hold_r    <= 1'b0;
+      last_prime_r   <= 1'b0;
       last_idx_r     <= '0;
     end else begin
       last_slot_r    <= now_r.slot && !halt;
       last_on_edge_r <= now_r.on_edge;
       last_hold_r    <= now_r.hold;
+      last_prime_r   <= now_r.prime;
       last_idx_r     <= now_r.idx;
     end
   end
 
-  // Raise allow only once the fabric half is seen stopped
+  // Raise allow only once the fabric half is seen stopped, and drop it to
+  // close the ports ahead of a link reset
   always_ff @(posedge i_lnk_clk) begin
-    if (!i_lnk_rst_n) begin
+    if (!i_lnk_rst_n || i_stop) begin
       allow_r <= 1'b0;
     end else if (!allow_r) begin
-      allow_r <= locked_r && !sync_bad && !armed;
+      allow_r <= locked_r && !sync_bad && fab_stopped;
     end else begin
       allow_r <= locked_r && !sync_bad;
     end
   end
+
+  // Hold back the load strobe while the link domain waits for its reset,
+  // because its state is unknown in that wait after power-up. The stop is
+  // registered first, so that the strobe never depends on the reset input.
+  always_ff @(posedge i_lnk_clk) begin
+    if (!i_lnk_rst_n) begin
+      stop_r <= 1'b1;
+    end else begin
+      stop_r <= i_stop;
+    end
+  end
+
+  assign load_now = next_r.load && !stop_r;
 
   // Take a switch request on its rising edge
   assign switch_rise = i_switch && !switch_seen_r && i_pend_valid && ratio_valid(
@@ -303,7 +381,7 @@ module mh_rseq
       done_r        <= 1'b0;
     end else begin
       switch_seen_r <= i_switch;
-      done_r        <= next_r.load;
+      done_r        <= load_now;
 
       // Retry a load that a sync error cut off before its strobe
       if (switch_rise || (sync_bad && plan_r.load)) begin
@@ -320,7 +398,7 @@ module mh_rseq
       if (!locked_r) begin
         act_p_r <= i_run_p;
         act_q_r <= i_run_q;
-      end else if (next_r.load) begin
+      end else if (load_now) begin
         act_p_r <= new_p_r;
         act_q_r <= new_q_r;
       end
@@ -351,9 +429,9 @@ module mh_rseq
   assign o_rx_wr_en    = plan_r.slot;
   assign o_rx_wr_idx   = plan_r.idx;
   assign o_lnk_start   = plan_r.slot && plan_r.first;
-  assign o_tx_rd_en    = tx_on_edge || tx_late;
+  assign o_tx_rd_en    = (tx_on_edge && !now_r.prime) || (tx_late && !last_prime_r);
   assign o_tx_rd_idx   = tx_on_edge ? now_r.idx : last_idx_r;
-  assign o_ratio_load  = next_r.load;
+  assign o_ratio_load  = load_now;
   assign o_ratio_p     = new_p_r;
   assign o_ratio_q     = new_q_r;
   assign o_switch_done = done_r;
@@ -389,23 +467,33 @@ module mh_rseq
       .o_q    (armed)
   );
 
+  // A start planned before the stop still reaches the fabric half
+  assign o_stopped   = fab_stopped && !(plan_r.slot && plan_r.first && plan_r.fresh);
+
   // fab_go_r is high only in link cycle q-1 before a start, so it is seen by
-  // the boundary fabric edge alone, with one link period of margin. A link
-  // reset can only suppress it or end it on that edge. Every other path from
-  // the link domain into the fabric half goes through u_allow_sync.
-  assign fab_run     = fab_allow && (fab_run_r || fab_go_r);
+  // the boundary fabric edge alone, with one link period of margin. The index
+  // and flags beside it change only as it rises, so they are stable at every
+  // other fabric edge. Every other path from the link domain into the fabric
+  // half goes through u_allow_sync. A stopped fabric half joins only a run
+  // from a stop, so that it always writes the whole priming lap.
+  assign fab_run     = fab_allow && (fab_run_r || (fab_go_r && fab_go_fresh_r));
+  assign fab_idx     = fab_go_r ? fab_go_idx_r : fab_idx_r;
+  assign fab_prime   = fab_go_r ? fab_go_prime_r : fab_prime_r;
   assign o_fab_run   = fab_run;
-  assign o_fab_start = fab_allow && fab_go_r;
-  assign o_fab_idx   = fab_go_r ? '0 : fab_idx_r;
+  assign o_fab_start = fab_run && fab_go_r;
+  assign o_fab_idx   = fab_idx;
+  assign o_fab_rd_en = fab_run && !fab_prime;
 
   // Fabric slot counter
   always_ff @(posedge i_fab_clk) begin
     if (!i_fab_rst_n) begin
-      fab_run_r <= 1'b0;
-      fab_idx_r <= '0;
+      fab_run_r   <= 1'b0;
+      fab_prime_r <= 1'b0;
+      fab_idx_r   <= '0;
     end else begin
-      fab_run_r <= fab_run;
-      fab_idx_r <= fab_run ? o_fab_idx + 1'b1 : '0;
+      fab_run_r   <= fab_run;
+      fab_prime_r <= fab_run && fab_prime && (fab_idx != PRIME_LAST);
+      fab_idx_r   <= fab_run ? fab_idx + 1'b1 : '0;
     end
   end
 
@@ -487,16 +575,44 @@ module mh_rseq
       i_pend_p, i_pend_q
   ));
 
-  // Fabric runs start at index zero and count up by one
-  a_fab_start_idx :
+  // Receive write indices, which follow the fabric edges
+  logic [XING_IDX_BITS-1:0] last_wr_idx_r;
+
+  always_ff @(posedge i_lnk_clk) begin
+    if (o_rx_wr_en) begin
+      last_wr_idx_r <= o_rx_wr_idx;
+    end
+  end
+
+  // A run from a stop starts at index zero in its priming lap, and a running
+  // one counts on by one through ratio switches
+  a_lnk_fresh_start :
+  assert property (@(posedge i_lnk_clk) disable iff (!i_lnk_rst_n)
+      (o_rx_wr_en && !xing_run_r) |-> o_lnk_start && (o_rx_wr_idx == '0) && plan_r.prime);
+
+  a_lnk_idx_step :
+  assert property (@(posedge i_lnk_clk) disable iff (!i_lnk_rst_n)
+      (o_rx_wr_en && xing_run_r) |-> (o_rx_wr_idx == last_wr_idx_r + 1'b1));
+
+  // The priming lap is the first lap of a run
+  a_lnk_prime_lap :
+  assert property (@(posedge i_lnk_clk) disable iff (!i_lnk_rst_n)
+      (plan_r.slot && plan_r.prime) |-> (plan_r.idx <= PRIME_LAST));
+
+  a_fab_prime_lap :
   assert property (@(posedge i_fab_clk) disable iff (!i_fab_rst_n)
-      o_fab_start |-> (o_fab_idx == '0));
+      (fab_run && fab_prime) |-> (fab_idx <= PRIME_LAST));
+
+  // The fabric half does the same
+  a_fab_fresh_start :
+  assert property (@(posedge i_fab_clk) disable iff (!i_fab_rst_n)
+      (fab_run && !fab_run_r) |-> o_fab_start && (fab_idx == '0) && fab_prime);
 
   a_fab_idx_step :
   assert property (@(posedge i_fab_clk) disable iff (!i_fab_rst_n)
-      (fab_run && !o_fab_start) |=> !fab_run || o_fab_start || (o_fab_idx == $past(
-      o_fab_idx
-  ) + 1'b1));
+      fab_run |=> !fab_run || (fab_idx == $past(
+      fab_idx
+  ) + 1'b1) || (o_fab_start && (fab_idx == '0) && fab_prime));
 
 `endif
 

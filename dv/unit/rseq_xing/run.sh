@@ -9,7 +9,7 @@ mode=${1:-main}
 args=()
 mkdir -p "$build"
 
-# The first-lap probe reproduces a listed known issue and runs on its own
+# The first-lap probes restart runs right after a run cut short, and run on their own
 if [[ $mode == first_lap ]]; then
   args=(+first_lap_probe +verilator+error+limit+1000)
   seeds=(1)
@@ -35,7 +35,7 @@ for seed in "${seeds[@]}"; do
   if "$build/tb/tb_rseq_xing" "+seed=$seed" +verilator+rand+reset+2 "+verilator+seed+$seed" \
     ${args[@]+"${args[@]}"} >"$log" 2>&1 && grep -q "^PASS" "$log" &&
     ! grep -q -e "ERROR" -e "%Error" -e "Assertion failed" "$log"; then
-    grep "^results" "$log" | sed 's/^/  /'
+    grep "^results" "$log" | sed 's/^/  /' || true
     echo "rseq_xing: $mode seed $seed passed"
   else
     grep -m 10 -E "ERROR|Assertion|FAIL" "$log" || tail -n 20 "$log"

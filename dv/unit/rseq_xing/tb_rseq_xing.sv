@@ -20,6 +20,7 @@ module tb_rseq_xing;
   typedef struct {
     logic [XING_IDX_BITS-1:0] idx;
     longint unsigned time_ps;
+    bit prime;
     word_t data;
   } transfer_t;
 
@@ -52,6 +53,11 @@ module tb_rseq_xing;
   logic hold = 1'b0;
   logic switch_req = 1'b0;
 
+  // Reset controller outputs
+  logic lnk_int_rst_n;
+  logic stop;
+  logic stopped;
+
   // Sequencer outputs
   logic drained;
   logic ratio_load;
@@ -73,6 +79,7 @@ module tb_rseq_xing;
   logic fab_run;
   logic fab_start;
   logic [XING_IDX_BITS-1:0] fab_idx;
+  logic fab_rd_en;
 
   // Crossing data
   word_t tx_wr_data;
@@ -88,6 +95,12 @@ module tb_rseq_xing;
   logic fab_hold_r = 1'b0;
   logic [29:0] lnk_seq = '0;
   logic lnk_valid_r = 1'b0;
+  logic lnk_open_r = 1'b0;
+  bit fab_ran = 1'b0;
+  logic [XING_IDX_BITS-1:0] lnk_last_idx = '0;
+  logic [XING_IDX_BITS-1:0] fab_last_idx = '0;
+  bit fab_priming = 1'b0;
+  int unsigned fab_prime_left = 0;
   logic [29:0] tx_expect = '0;
   logic [29:0] rx_expect = '0;
   bit model_clear = 1'b0;
@@ -122,6 +135,7 @@ module tb_rseq_xing;
   bit fab_reset_seen = 1'b0;
   int unsigned fab_run_after_link_reset = 0;
   bit link_reset_watch = 1'b0;
+  longint unsigned link_reset_time = 0;
   int unsigned errors = 0;
   int unsigned hp_checked = 0;
   longint unsigned tx_pairs = 0;
@@ -138,15 +152,35 @@ module tb_rseq_xing;
   int unsigned fab_run_after_sync_err = 0;
   int unsigned stall_max = 0;
 
+  // Link reset delay and port close
+  bit rx_paused = 1'b0;
+  longint unsigned lnk_edges = 0;
+  bit reset_pending = 1'b0;
+  longint unsigned reset_asked = 0;
+  int unsigned reset_delay_max = 0;
+  int unsigned reset_delay_test_max = 0;
+  int unsigned reset_delays = 0;
+
+
   assign tx_wr_data = '{valid: tx_valid_r, hold: 1'b0, seq: fab_seq};
-  assign rx_wr_data = '{valid: lnk_valid_r && !hold, hold: hold, seq: lnk_seq};
+  assign rx_wr_data = '{valid: lnk_valid_r && lnk_open_r && !hold, hold: hold, seq: lnk_seq};
 
   // Units under test
+  mh_rstc u_rstc (
+      .i_clk    (lnk_clk),
+      .i_rst_n  (lnk_rst_n),
+      .o_stop   (stop),
+      .i_stopped(stopped),
+      .o_rst_n  (lnk_int_rst_n)
+  );
+
   mh_rseq u_rseq (
       .i_lnk_clk    (lnk_clk),
-      .i_lnk_rst_n  (lnk_rst_n),
+      .i_lnk_rst_n  (lnk_int_rst_n),
       .i_fab_clk    (fab_clk),
       .i_fab_rst_n  (fab_rst_n),
+      .i_stop       (stop),
+      .o_stopped    (stopped),
       .i_sync       (sync),
       .i_run_p      (RATIO_BITS'(cur_p)),
       .i_run_q      (RATIO_BITS'(cur_q)),
@@ -174,7 +208,8 @@ module tb_rseq_xing;
       .o_rx_wr_idx  (rx_wr_idx),
       .o_fab_run    (fab_run),
       .o_fab_start  (fab_start),
-      .o_fab_idx    (fab_idx)
+      .o_fab_idx    (fab_idx),
+      .o_fab_rd_en  (fab_rd_en)
   );
 
   mh_xing #(
@@ -186,7 +221,7 @@ module tb_rseq_xing;
       .i_wr_idx  (fab_idx),
       .i_wr_data (tx_wr_data),
       .i_rd_clk  (lnk_clk),
-      .i_rd_rst_n(lnk_rst_n),
+      .i_rd_rst_n(lnk_int_rst_n),
       .i_rd_en   (tx_rd_en),
       .i_rd_idx  (tx_rd_idx),
       .o_rd_ok   (tx_rd_ok),
@@ -197,13 +232,13 @@ module tb_rseq_xing;
       .WIDTH($bits(word_t))
   ) u_rx_xing (
       .i_wr_clk  (lnk_clk),
-      .i_wr_rst_n(lnk_rst_n),
+      .i_wr_rst_n(lnk_int_rst_n),
       .i_wr_en   (rx_wr_en),
       .i_wr_idx  (rx_wr_idx),
       .i_wr_data (rx_wr_data),
       .i_rd_clk  (fab_clk),
       .i_rd_rst_n(fab_rst_n),
-      .i_rd_en   (fab_run),
+      .i_rd_en   (fab_rd_en),
       .i_rd_idx  (fab_idx),
       .o_rd_ok   (rx_rd_ok),
       .o_rd_data (rx_rd_data)
@@ -215,6 +250,13 @@ module tb_rseq_xing;
     if (errors <= PRINT_LIMIT) begin
       $display("[%0t] ERROR: %s", $time, message);
     end
+  endfunction
+
+  // Longest delay from a link reset request to the internal reset, in link
+  // edges: two fabric periods through the allow synchronizer, then the echo
+  // and the controller
+  function automatic int unsigned reset_delay_bound(input int unsigned p, input int unsigned q);
+    return (2 * q) / p + 4;
   endfunction
 
   // Check one message of a stream
@@ -303,7 +345,9 @@ module tb_rseq_xing;
   endtask
   /* verilator lint_on ZERODLY */
 
+  // Hold the assertions off from before the first clock edge
   initial begin : clock_generator
+    $assertoff;
     forever begin
       clock_hyperperiod();
     end
@@ -318,13 +362,50 @@ module tb_rseq_xing;
     int unsigned check_slot;
     int unsigned prev_slot;
     int unsigned next_slot;
+    int unsigned delay;
 
-    // Outputs are defined from the first reset edge on
+    // Outputs are defined from the first internal reset edge on. The link
+    // logic runs from its random power-up state until the controller has
+    // closed the fabric ports, so the assertions are switched on only then.
+    lnk_edges++;
     if (!lnk_ready) begin
-      lnk_ready = !lnk_rst_n;
+      lnk_ready = !lnk_int_rst_n;
+      if (lnk_ready) begin
+        $asserton;
+      end
     end else begin
       now  = $time;
       slot = lnk_hp % HISTORY;
+
+      // Measure the delay from a reset request to the internal reset
+      if (reset_pending) begin
+        delay = int'(lnk_edges - reset_asked);
+        if (!lnk_int_rst_n) begin
+          reset_pending = 1'b0;
+          reset_delays++;
+          if (delay > reset_delay_max) begin
+            reset_delay_max = delay;
+          end
+          if (delay > reset_delay_test_max) begin
+            reset_delay_test_max = delay;
+          end
+          if (delay > reset_delay_bound(hp_p[slot], hp_q[slot])) begin
+            fail($sformatf(
+                 "link reset applied %0d link edges after the request at %0d/%0d",
+                 delay,
+                 hp_p[slot],
+                 hp_q[slot]
+                 ));
+          end
+        end else if (delay > reset_delay_bound(hp_p[slot], hp_q[slot])) begin
+          fail($sformatf("link reset request not applied after %0d link edges", delay));
+          reset_pending = 1'b0;
+        end
+      end
+      if (!lnk_rst_n && lnk_int_rst_n && !reset_pending) begin
+        reset_pending = 1'b1;
+        reset_asked   = lnk_edges;
+      end
 
       // Messages lost in a fault may leave a gap before the first one of the restarted run
       if (lnk_start && tx_resync) begin
@@ -349,7 +430,11 @@ module tb_rseq_xing;
         due_found = 1'b1;
       end
       if (checking) begin
-        if (due_found) begin
+        if (due_found && due.prime) begin
+          if (tx_rd_en) begin
+            fail($sformatf("transmit read of slot %0d in the priming lap", tx_rd_idx));
+          end
+        end else if (due_found) begin
           if (!tx_rd_en) begin
             fail($sformatf("no transmit read for the fabric write of slot %0d", due.idx));
           end else if (tx_rd_idx != due.idx) begin
@@ -362,9 +447,18 @@ module tb_rseq_xing;
           end else begin
             tx_pairs++;
           end
-        end else if (tx_rd_en) begin
+        end else if (tx_rd_en && (!rx_paused || tx_rd_ok)) begin
+          // While the ports close for a link reset, the reader may run past
+          // the stopped writer, but never take a slot
           fail($sformatf("transmit read of slot %0d with no fabric write due", tx_rd_idx));
         end
+      end
+
+      // Open the receive writer on the first good transmit slot of a run
+      if (!xing_run) begin
+        lnk_open_r <= 1'b0;
+      end else if (tx_rd_en && tx_rd_ok) begin
+        lnk_open_r <= 1'b1;
       end
 
       // Never take a stale slot
@@ -380,7 +474,7 @@ module tb_rseq_xing;
       end
 
       // No enable before lock, and none between a sync error and the restart
-      if (lnk_rst_n && !locked && (tx_rd_en || rx_wr_en)) begin
+      if (lnk_int_rst_n && !locked && (tx_rd_en || rx_wr_en)) begin
         fail("link enable while not locked");
       end
       if (sync_err) begin
@@ -438,14 +532,24 @@ module tb_rseq_xing;
         fab_reset_seen  = 1'b0;
       end
 
-      // A run starts with the receive write at link edge q-1
-      if (lnk_start && (!rx_wr_en || rx_wr_idx != '0 || lnk_k != hp_q[slot] - 1)) begin
+      // A run starts with the receive write at link edge q-1, at index zero
+      // from a stop and at the next index through a ratio switch
+      if (lnk_start && (!rx_wr_en || lnk_k != hp_q[slot] - 1)) begin
         fail($sformatf("run start at link edge %0d of %0d", lnk_k, hp_q[slot]));
+      end
+      if (rx_wr_en && !xing_run && (!lnk_start || rx_wr_idx != '0)) begin
+        fail($sformatf("run from a stop starts at slot index %0d", rx_wr_idx));
+      end
+      if (rx_wr_en && xing_run && rx_wr_idx != lnk_last_idx + 1'b1) begin
+        fail($sformatf("receive write index %0d follows %0d", rx_wr_idx, lnk_last_idx));
+      end
+      if (rx_wr_en) begin
+        lnk_last_idx = rx_wr_idx;
       end
 
       // Receive writer
       if (rx_wr_en) begin
-        rx_queue.push_back('{idx: rx_wr_idx, time_ps: now, data: rx_wr_data});
+        rx_queue.push_back('{idx: rx_wr_idx, time_ps: now, prime: 1'b0, data: rx_wr_data});
         last_lnk_data[rx_wr_idx] = rx_wr_data;
         last_lnk_time[rx_wr_idx] = now;
         lnk_written[rx_wr_idx]   = 1'b1;
@@ -489,7 +593,7 @@ module tb_rseq_xing;
         strict_all[slot] = 1'b0;
       end
       strict_all[slot] = strict_all[slot] && checking;
-      count_tx[slot] += int'(tx_rd_en);
+      count_tx[slot] += int'(tx_rd_en) + int'(due_found && due.prime && !tx_rd_en);
       count_rx[slot] += int'(rx_wr_en);
       prev_lnk_hp = lnk_hp;
 
@@ -528,6 +632,24 @@ module tb_rseq_xing;
       now  = $time;
       slot = fab_hp % HISTORY;
 
+      // A run from a stop begins with a priming lap of XING_SLOTS fabric edges
+      if (fab_run) begin
+        if (!fab_ran) begin
+          fab_prime_left = XING_SLOTS;
+        end
+        fab_priming = (fab_prime_left != 0);
+        if (fab_prime_left != 0) begin
+          fab_prime_left--;
+        end
+      end else begin
+        fab_priming = 1'b0;
+      end
+
+      // No transfer slot once the link logic is in reset
+      if (fab_run && !lnk_int_rst_n) begin
+        fail($sformatf("fabric transfer slot %0d while the link logic is in reset", fab_idx));
+      end
+
       // Messages lost in a fault may leave a gap before the first one of the restarted run
       if (fab_start && rx_resync) begin
         rx_gap_ok = 1'b1;
@@ -536,7 +658,7 @@ module tb_rseq_xing;
 
       // Pair each fabric read with the receive write it belongs to
       while (rx_queue.size() > 0 && rx_queue[0].time_ps + 2 * tick <= now) begin
-        if (checking) begin
+        if (checking && !rx_paused) begin
           fail(
               $sformatf(
               "receive slot %0d written at %0t was never read", rx_queue[0].idx, rx_queue[0].time_ps
@@ -549,9 +671,13 @@ module tb_rseq_xing;
         due = rx_queue.pop_front();
         due_found = 1'b1;
       end
-      if (checking) begin
-        if (due_found) begin
-          if (!fab_run) begin
+      if (checking && !rx_paused) begin
+        if (due_found && fab_priming) begin
+          if (fab_rd_en || rx_rd_ok) begin
+            fail($sformatf("fabric read of slot %0d in the priming lap", fab_idx));
+          end
+        end else if (due_found) begin
+          if (!fab_run || !fab_rd_en) begin
             fail($sformatf("no fabric read for the receive write of slot %0d", due.idx));
           end else if (fab_idx != due.idx) begin
             fail($sformatf(
@@ -567,9 +693,14 @@ module tb_rseq_xing;
           fail($sformatf("fabric read of slot %0d with no receive write due", fab_idx));
         end
       end
+      if (checking && fab_run && (fab_rd_en == fab_priming)) begin
+        fail($sformatf(
+             "fabric read enable %0d at slot %0d, priming lap %0d", fab_rd_en, fab_idx, fab_priming
+             ));
+      end
 
       // Never take a stale slot
-      if (fab_run && rx_rd_ok) begin
+      if (fab_rd_en && rx_rd_ok) begin
         if (!lnk_written[fab_idx] || rx_rd_data != last_lnk_data[fab_idx] ||
             now - last_lnk_time[fab_idx] >= 4 * tick) begin
           fail($sformatf("stale receive slot %0d taken", fab_idx));
@@ -580,9 +711,19 @@ module tb_rseq_xing;
         end
       end
 
-      // A run starts at the boundary fabric edge with index zero
-      if (fab_start && (!fab_run || fab_j != 0 || fab_idx != '0)) begin
+      // A run starts at the boundary fabric edge, at index zero from a stop,
+      // and counts on by one through a ratio switch
+      if (fab_start && (!fab_run || fab_j != 0)) begin
         fail($sformatf("fabric start at fabric edge %0d", fab_j));
+      end
+      if (fab_run && !fab_ran && (!fab_start || fab_idx != '0)) begin
+        fail($sformatf("fabric run from a stop starts at slot index %0d", fab_idx));
+      end
+      if (fab_run && fab_ran && fab_idx != fab_last_idx + 1'b1) begin
+        fail($sformatf("fabric slot index %0d follows %0d", fab_idx, fab_last_idx));
+      end
+      if (fab_run) begin
+        fab_last_idx = fab_idx;
       end
 
       // Note the fabric edge that samples a fabric reset
@@ -604,7 +745,7 @@ module tb_rseq_xing;
       end
 
       // Fabric half stops soon after a link reset
-      if (link_reset_watch && fab_run) begin
+      if (link_reset_watch && fab_run && now > link_reset_time) begin
         fab_run_after_link_reset++;
         if (fab_run_after_link_reset > 3) begin
           fail("fabric half still running 4 fabric edges after a link reset");
@@ -620,7 +761,7 @@ module tb_rseq_xing;
 
       // Transmit writer, which stops offering once it reads the hold
       if (fab_run) begin
-        tx_queue.push_back('{idx: fab_idx, time_ps: now, data: tx_wr_data});
+        tx_queue.push_back('{idx: fab_idx, time_ps: now, prime: fab_priming, data: tx_wr_data});
         last_fab_data[fab_idx] = tx_wr_data;
         last_fab_time[fab_idx] = now;
         fab_written[fab_idx]   = 1'b1;
@@ -634,15 +775,16 @@ module tb_rseq_xing;
         fab_hold_r <= 1'b0;
         tx_valid_r <= 1'b0;
       end else begin
-        if (fab_run && rx_rd_ok) begin
+        if (fab_rd_en && rx_rd_ok) begin
           fab_hold_r <= rx_rd_data.hold;
         end
-        tx_valid_r <= ($urandom_range(
-            3
-        ) != 0) && !((fab_run && rx_rd_ok) ? rx_rd_data.hold : fab_hold_r);
+
+        // Offer a message only after a good receive slot, as the port credit does
+        tx_valid_r <= ($urandom_range(3) != 0) && fab_rd_en && rx_rd_ok && !rx_rd_data.hold;
       end
 
     end
+    fab_ran = fab_run;
   end
 
   // Wait for hyperperiods
@@ -728,7 +870,8 @@ module tb_rseq_xing;
     wait_link_for(xing_run, 8 * Q_MAX, {what, ": restart"}, cycles);
     wait_hp(3);
     repeat (2 * Q_MAX) @(posedge lnk_clk);
-    checking = 1'b1;
+    checking  = 1'b1;
+    rx_paused = 1'b0;
   endtask
 
   // Greatest common divisor
@@ -971,10 +1114,13 @@ module tb_rseq_xing;
     for (int i = 0; i < 5; i++) begin
       wait_hp(3);
       repeat ($urandom_range(q)) @(posedge lnk_clk);
-      checking = 1'b0;
+
+      // Every message the fabric side wrote must still reach the link side,
+      // so only the receive direction is excused
+      rx_paused = 1'b1;
       fab_run_after_link_reset = 0;
       link_reset_watch = 1'b1;
-      tx_resync = 1'b1;
+      link_reset_time = $time;
       rx_resync = 1'b1;
       lnk_rst_n <= 1'b0;
       repeat (1 + $urandom_range(20)) @(posedge lnk_clk);
@@ -985,6 +1131,58 @@ module tb_rseq_xing;
       wait_hp(4);
     end
     $display("link reset: done, %0d messages lost so far", lost_msgs);
+  endtask
+
+  // Link reset request of one link cycle, at random phases of the hyperperiod
+  task automatic test_short_link_reset(input int unsigned p, input int unsigned q,
+                                       input int unsigned count);
+    int unsigned cycles;
+    int unsigned delays_before;
+    longint unsigned tx_before;
+    $display("short link reset: %0d requests of one link cycle at %0d/%0d", count, p, q);
+    restart_all(p, q, 2 * p);
+    delays_before = reset_delays;
+    reset_delay_test_max = 0;
+    for (int i = 0; i < count; i++) begin
+      wait_hp(3);
+      repeat ($urandom_range(q + 3)) @(posedge lnk_clk);
+      tx_before = tx_msgs;
+      rx_paused = 1'b1;
+      rx_resync = 1'b1;
+      fab_run_after_link_reset = 0;
+      link_reset_watch = 1'b1;
+      link_reset_time = $time;
+      lnk_rst_n <= 1'b0;
+      @(posedge lnk_clk);
+      lnk_rst_n <= 1'b1;
+
+      // The reset must take effect although the request has gone
+      cycles = 0;
+      while (lnk_int_rst_n && cycles < 2 * reset_delay_bound(
+          p, q
+      )) begin
+        @(posedge lnk_clk);
+        cycles++;
+      end
+      link_reset_watch = 1'b0;
+      if (lnk_int_rst_n) begin
+        fail("a link reset request of one cycle never reset the link logic");
+      end
+      @(posedge lnk_clk);
+      if (locked || xing_run) begin
+        fail("the sequencer kept its lock through the internal reset");
+      end
+      settle_after_fault("short link reset");
+      if (tx_msgs == tx_before) begin
+        fail("no transmit message crossed around a short link reset");
+      end
+    end
+    if (reset_delays - delays_before < count) begin
+      fail($sformatf(
+           "%0d reset delays measured for %0d requests", reset_delays - delays_before, count));
+    end
+    $display("short link reset: done, longest request to reset %0d link edges (bound %0d)",
+             reset_delay_test_max, reset_delay_bound(p, q));
   endtask
 
   // Fabric-domain reset alone in mid-traffic
@@ -1078,8 +1276,50 @@ module tb_rseq_xing;
     $display("first-lap probe: link reset case, %0d errors", errors - errors_before);
   endtask
 
+  // Sync error at the boundary of a run, after a run cut short in its first
+  // lap, so the link side stops writing while the fabric side still reads
+  task automatic test_sync_first_lap_probe(input int unsigned offset);
+    int unsigned cycles;
+    int unsigned errors_before;
+    errors_before = errors;
+    $display("first-lap probe: missing sync pulse %0d after a start at 1/1", offset);
+    restart_all(1, 1, 2);
+    wait_hp(40);
+
+    // Cut a run short in its first lap
+    checking  = 1'b0;
+    tx_resync = 1'b1;
+    rx_resync = 1'b1;
+    @(posedge fab_clk);
+    fab_rst_n <= 1'b0;
+    @(posedge fab_clk);
+    fab_rst_n <= 1'b1;
+    wait_link_for(lnk_start, 8 * Q_MAX, "restart", cycles);
+    @(posedge fab_start);
+    fab_rst_n <= 1'b0;
+    @(posedge fab_clk);
+    fab_rst_n <= 1'b1;
+
+    // Drop a sync pulse early in the next run
+    @(posedge lnk_start);
+    missing_hp = hp_no + offset;
+    cycles = 0;
+    while (!sync_err && cycles < 4 * Q_MAX) begin
+      @(posedge lnk_clk);
+      cycles++;
+    end
+    if (!sync_err) begin
+      fail("the first-lap probe raised no sync error");
+    end
+    $display("first-lap probe: sync error reported %0d link edges after the start", cycles);
+    settle_after_fault("first-lap probe");
+    wait_hp(20);
+    $display("first-lap probe: sync error case, %0d errors", errors - errors_before);
+  endtask
+
   initial begin : main
     int unsigned seed;
+    string mode;
     if (!$value$plusargs("seed=%d", seed)) begin
       seed = 1;
     end
@@ -1087,30 +1327,30 @@ module tb_rseq_xing;
     $display("tb_rseq_xing: seed %0d", seed);
 
     if ($test$plusargs("first_lap_probe")) begin
+      mode = " first-lap probe";
       test_first_lap_probe();
-      $display("first-lap probe: fabric reset case, %0d errors", errors);
       test_link_first_lap_probe();
-      $display("first-lap probe: %0d errors", errors);
-      if (errors != 0) begin
-        $display("FAIL: tb_rseq_xing first-lap probe, %0d errors", errors);
-        $fatal(1);
+      for (int unsigned offset = 1; offset <= 3; offset++) begin
+        test_sync_first_lap_probe(offset);
       end
-      $display("PASS: tb_rseq_xing first-lap probe");
-      $finish;
+    end else begin
+      mode = "";
+      test_sweep();
+      test_mid_sync();
+      test_sync_spurious();
+      test_sync_missing();
+      test_sync_slip();
+      test_switch();
+      test_switch_in_fabric_reset();
+      test_link_reset(7, 8);
+      test_link_reset(1, 4);
+      test_short_link_reset(1, 4, 12);
+      test_short_link_reset(7, 8, 6);
+      test_short_link_reset(1, 1, 6);
+      test_fabric_reset(7, 8);
+      test_fabric_reset(1, 4);
+      test_fabric_reset(1, 1);
     end
-
-    test_sweep();
-    test_mid_sync();
-    test_sync_spurious();
-    test_sync_missing();
-    test_sync_slip();
-    test_switch();
-    test_switch_in_fabric_reset();
-    test_link_reset(7, 8);
-    test_link_reset(1, 4);
-    test_fabric_reset(7, 8);
-    test_fabric_reset(1, 4);
-    test_fabric_reset(1, 1);
 
     $display("results: %0d hyperperiods counted, %0d transmit and %0d receive pairs checked",
              hp_checked, tx_pairs, rx_pairs);
@@ -1118,11 +1358,13 @@ module tb_rseq_xing;
              rx_msgs, lost_msgs);
     $display("results: longest hold to switch done %0d link cycles (limit %0d)", stall_max,
              STALL_LIMIT);
+    $display("results: %0d link reset requests, longest delay to the internal reset %0d link edges",
+             reset_delays, reset_delay_max);
     if (errors != 0) begin
-      $display("FAIL: tb_rseq_xing, %0d errors", errors);
+      $display("FAIL: tb_rseq_xing%s, %0d errors", mode, errors);
       $fatal(1);
     end
-    $display("PASS: tb_rseq_xing");
+    $display("PASS: tb_rseq_xing%s", mode);
     $finish;
   end
 
