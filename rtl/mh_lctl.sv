@@ -3,7 +3,8 @@
 module mh_lctl
   import mh_pkg::*;
 #(
-    parameter int unsigned RETRAIN_CYCLES = 64
+    parameter int unsigned RETRAIN_CYCLES = 64,
+    parameter int unsigned INIT_TIMEOUT   = 1024
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -49,6 +50,7 @@ module mh_lctl
 );
 
   localparam int unsigned QUIET_BITS = unsigned'($clog2(RETRAIN_CYCLES + 1));
+  localparam int unsigned SILENT_BITS = unsigned'($clog2(INIT_TIMEOUT + 1));
 
   typedef enum logic [1:0] {
     DRAIN_IDLE,
@@ -75,6 +77,8 @@ module mh_lctl
   logic retrain_r;
   logic retrain_nxt;
   logic rx_valid_r;
+  logic [SILENT_BITS-1:0] silent_r;
+  logic init_timeout;
   logic retrain_cause;
   logic good_init;
   logic good_flit;
@@ -100,12 +104,31 @@ module mh_lctl
   assign good_init  = i_rx_init;
   assign good_flit  = i_rx_good;
 
+  // Count bring-up cycles without a good INIT. A far side that is already active sends
+  // only NUL and sequenced flits, which this side ignores before its clean-up, so without
+  // the timeout a side sent back to INIT while the PHY link stays up would wait forever.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      silent_r <= '0;
+    end else if (!(state_r inside {LINK_INIT, LINK_CLEANED}) || good_init) begin
+      silent_r <= '0;
+    end else if (!init_timeout) begin
+      silent_r <= silent_r + 1'b1;
+    end
+  end
+
+  assign init_timeout = (silent_r == SILENT_BITS'(INIT_TIMEOUT));
+
   // Retrain causes
   always_comb begin
     case (state_r)
       LINK_DOWN, LINK_RETRAIN: retrain_cause = 1'b0;
       LINK_WAIT_UP: retrain_cause = i_sw_retrain;
-      LINK_INIT, LINK_CLEANED, LINK_ACTIVE: begin
+      LINK_INIT, LINK_CLEANED: begin
+        retrain_cause = !i_phy_link_up | i_sw_retrain | (|i_proto_err) | i_retrain_req |
+            init_timeout;
+      end
+      LINK_ACTIVE: begin
         retrain_cause = !i_phy_link_up | i_sw_retrain | (|i_proto_err) | i_retrain_req;
       end
       default: retrain_cause = 1'b0;
@@ -353,6 +376,15 @@ module mh_lctl
   a_replay_on_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !prev_valid_r)
     o_replay_req |-> o_link_active && prev_state_r == LINK_CLEANED && !both_fresh_r);
+
+  // Bring-up gives up after INIT_TIMEOUT cycles without a good INIT
+  a_init_timeout :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    init_timeout && i_link_en |=> state_r == LINK_RETRAIN);
+
+  a_init_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r inside {LINK_INIT, LINK_CLEANED} |-> silent_r <= SILENT_BITS'(INIT_TIMEOUT));
 
   // Link enable stays low for the minimum time
   a_link_en_quiet :

@@ -52,6 +52,15 @@ module mh_regs
     input logic           [           1:0]                 i_rx_lat,
     input logic           [  CHANNELS-1:0][RCRED_BITS-1:0] i_rem_cred,
 
+    // Latency probe
+    output logic                       o_probe_arm,
+    output logic                       o_probe_channel,
+    output logic [     CLASS_BITS-1:0] o_probe_class,
+    input  logic                       i_probe_tx_done,
+    input  logic [PROBE_TIME_BITS-1:0] i_probe_tx_time,
+    input  logic                       i_probe_rx_done,
+    input  logic [PROBE_TIME_BITS-1:0] i_probe_rx_time,
+
     // Counter events
     input logic              i_evt_crc_err,
     input logic              i_evt_nak_sent,
@@ -76,40 +85,42 @@ module mh_regs
   logic                       ack_toggle;
   logic [  APB_DATA_BITS-1:0] rsp_rdata;
   logic                       rsp_err;
-  logic                       apb_in_reset;
-  logic                       apb_reset_req;
-  logic                       apb_reset_ack;
+  logic                       apb_open;
+  logic                       apb_hs;
+  logic                       apb_echo;
   logic                       lnk_in_reset;
-  logic                       lnk_reset_req;
-  logic                       lnk_reset_ack;
+  logic                       lnk_open;
+  logic                       lnk_hs;
+  logic                       lnk_echo;
 
   // APB front end
   mh_regs_apb u_apb (
-      .i_clk          (i_apb_clk),
-      .i_rst_n        (i_apb_rst_n),
-      .i_psel         (i_psel),
-      .i_penable      (i_penable),
-      .i_pwrite       (i_pwrite),
-      .i_paddr        (i_paddr),
-      .i_pwdata       (i_pwdata),
-      .i_pstrb        (i_pstrb),
-      .o_prdata       (o_prdata),
-      .o_pready       (o_pready),
-      .o_pslverr      (o_pslverr),
-      .o_req_toggle   (req_toggle),
-      .o_req_word     (req_word),
-      .o_req_write    (req_write),
-      .o_req_wdata    (req_wdata),
-      .o_req_strb     (req_strb),
-      .i_ack_toggle   (ack_toggle),
-      .i_rsp_rdata    (rsp_rdata),
-      .i_rsp_err      (rsp_err),
-      .o_in_reset     (apb_in_reset),
-      .o_reset_req    (apb_reset_req),
-      .o_reset_ack    (apb_reset_ack),
-      .i_far_in_reset (lnk_in_reset),
-      .i_far_reset_req(lnk_reset_req),
-      .i_far_reset_ack(lnk_reset_ack)
+      .i_clk         (i_apb_clk),
+      .i_rst_n       (i_apb_rst_n),
+      .i_psel        (i_psel),
+      .i_penable     (i_penable),
+      .i_pwrite      (i_pwrite),
+      .i_paddr       (i_paddr),
+      .i_pwdata      (i_pwdata),
+      .i_pstrb       (i_pstrb),
+      .o_prdata      (o_prdata),
+      .o_pready      (o_pready),
+      .o_pslverr     (o_pslverr),
+      .o_req_toggle  (req_toggle),
+      .o_req_word    (req_word),
+      .o_req_write   (req_write),
+      .o_req_wdata   (req_wdata),
+      .o_req_strb    (req_strb),
+      .i_ack_toggle  (ack_toggle),
+      .i_rsp_rdata   (rsp_rdata),
+      .i_rsp_err     (rsp_err),
+      .o_open        (apb_open),
+      .o_hs          (apb_hs),
+      .o_echo        (apb_echo),
+      .i_far_in_reset(lnk_in_reset),
+      .i_far_open    (lnk_open),
+      .i_far_hs      (lnk_hs),
+      .i_far_echo    (lnk_echo)
   );
 
   // Link-domain register file
@@ -125,11 +136,12 @@ module mh_regs
       .o_rsp_rdata        (rsp_rdata),
       .o_rsp_err          (rsp_err),
       .o_in_reset         (lnk_in_reset),
-      .o_reset_req        (lnk_reset_req),
-      .o_reset_ack        (lnk_reset_ack),
-      .i_far_in_reset     (apb_in_reset),
-      .i_far_reset_req    (apb_reset_req),
-      .i_far_reset_ack    (apb_reset_ack),
+      .o_open             (lnk_open),
+      .o_hs               (lnk_hs),
+      .o_echo             (lnk_echo),
+      .i_far_open         (apb_open),
+      .i_far_hs           (apb_hs),
+      .i_far_echo         (apb_echo),
       .o_link_en          (o_link_en),
       .o_sw_retrain       (o_sw_retrain),
       .o_ch_en            (o_ch_en),
@@ -152,6 +164,13 @@ module mh_regs
       .i_tx_lat           (i_tx_lat),
       .i_rx_lat           (i_rx_lat),
       .i_rem_cred         (i_rem_cred),
+      .o_probe_arm        (o_probe_arm),
+      .o_probe_channel    (o_probe_channel),
+      .o_probe_class      (o_probe_class),
+      .i_probe_tx_done    (i_probe_tx_done),
+      .i_probe_tx_time    (i_probe_tx_time),
+      .i_probe_rx_done    (i_probe_rx_done),
+      .i_probe_rx_time    (i_probe_rx_time),
       .i_evt_crc_err      (i_evt_crc_err),
       .i_evt_nak_sent     (i_evt_nak_sent),
       .i_evt_nak_rcvd     (i_evt_nak_rcvd),

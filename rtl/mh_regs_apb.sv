@@ -3,7 +3,9 @@
 module mh_regs_apb
   import mh_pkg::*;
   import mh_regs_pkg::*;
-(
+#(
+    parameter int unsigned RESET_WAIT = 8
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -33,13 +35,14 @@ module mh_regs_apb
     input logic [APB_DATA_BITS-1:0] i_rsp_rdata,
     input logic                     i_rsp_err,
 
-    // Reset handshake
-    output logic o_in_reset,
-    output logic o_reset_req,
-    output logic o_reset_ack,
+    // Reset flush
+    output logic o_open,
+    output logic o_hs,
+    output logic o_echo,
     input  logic i_far_in_reset,
-    input  logic i_far_reset_req,
-    input  logic i_far_reset_ack
+    input  logic i_far_open,
+    input  logic i_far_hs,
+    input  logic i_far_echo
 );
 
   typedef enum logic [1:0] {
@@ -49,17 +52,20 @@ module mh_regs_apb
     APB_RESP
   } apb_state_e;
 
+  localparam int unsigned WAIT_BITS = unsigned'($clog2(RESET_WAIT + 1));
+
   apb_state_e state_r;
   apb_state_e state_nxt;
   logic req_toggle_r;
-  logic req_toggle_nxt;
   logic ack_toggle_sync;
   logic ack_toggle_r;
   logic far_in_reset;
-  logic far_busy;
-  logic far_reset_req;
-  logic far_reset_ack;
-  logic open_link;
+  logic far_open;
+  logic far_hs;
+  logic far_echo;
+  logic open_apb;
+  logic give_up;
+  logic [WAIT_BITS-1:0] wait_r;
   logic launch;
   logic respond;
   logic prdata_load;
@@ -67,19 +73,20 @@ module mh_regs_apb
   logic [APB_DATA_BITS-1:0] prdata_r;
   logic pslverr_r;
 
-  // Synchronize the link side, taking its acknowledge as high until seen low
+  // Synchronize the link side. The link is taken as open until seen otherwise, which
+  // only lets a fresh access wait, and its echo as not matching.
   mh_sync #(
-      .WIDTH      (4),
-      .RESET_VALUE(4'b0010)
+      .WIDTH      (5),
+      .RESET_VALUE(5'b01010)
   ) u_sync (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_d    ({i_far_in_reset, i_far_reset_req, i_far_reset_ack, i_ack_toggle}),
-      .o_q    ({far_in_reset, far_reset_req, far_reset_ack, ack_toggle_sync})
+      .i_d    ({i_far_in_reset, i_far_open, i_far_hs, i_far_echo, i_ack_toggle}),
+      .o_q    ({far_in_reset, far_open, far_hs, far_echo, ack_toggle_sync})
   );
 
-  // The acknowledge toggle takes one flop more than the reset flags. A link-domain reset
-  // can then never look like a completed access, because its in-reset flag is seen first.
+  // Delay the acknowledge toggle by one flop more than the open flag. A toggle that a
+  // link-domain reset clears then never arrives before the closed link does.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ack_toggle_r <= 1'b0;
@@ -88,21 +95,29 @@ module mh_regs_apb
     end
   end
 
-  // Reset handshake
+  // Reset flush
   mh_regs_reset u_reset (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_far_in_reset(far_in_reset),
-      .i_far_req     (far_reset_req),
-      .i_far_ack     (far_reset_ack),
-      .o_in_reset    (o_in_reset),
-      .o_req         (o_reset_req),
-      .o_ack         (o_reset_ack),
-      .o_open        (open_link)
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_far_hs  (far_hs),
+      .i_far_echo(far_echo),
+      .o_hs      (o_hs),
+      .o_echo    (o_echo),
+      .o_open    (open_apb)
   );
 
-  // The far request can arrive a cycle before the far in-reset flag
-  assign far_busy = far_in_reset || far_reset_req;
+  // Count the cycles that a new access has seen the link domain in reset
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wait_r <= '0;
+    end else if (state_r != APB_PEND || !far_in_reset) begin
+      wait_r <= '0;
+    end else if (!give_up) begin
+      wait_r <= wait_r + 1'b1;
+    end
+  end
+
+  assign give_up = (wait_r == WAIT_BITS'(RESET_WAIT));
 
   // Access sequencing
   always_comb begin
@@ -118,18 +133,19 @@ module mh_regs_apb
         end
       end
 
-      // Fail at once while the link domain is in reset, wait while only this side is
+      // Fail once the link domain has stayed in reset, wait while either side flushes
       APB_PEND: begin
-        if (far_busy) begin
+        if (give_up) begin
           respond     = 1'b1;
           pslverr_nxt = 1'b1;
-        end else if (open_link) begin
+        end else if (open_apb && far_open && ack_toggle_r == req_toggle_r) begin
           launch = 1'b1;
         end
       end
 
+      // A link that closes under a launched access has been reset
       APB_WAIT: begin
-        if (far_busy) begin
+        if (!far_open) begin
           respond     = 1'b1;
           pslverr_nxt = 1'b1;
         end else if (ack_toggle_r == req_toggle_r) begin
@@ -152,17 +168,6 @@ module mh_regs_apb
     end
   end
 
-  // Return the toggle to its agreed value while the link is not open
-  always_comb begin
-    req_toggle_nxt = req_toggle_r;
-    if (!open_link) begin
-      req_toggle_nxt = 1'b0;
-    end
-    if (launch) begin
-      req_toggle_nxt = !req_toggle_r;
-    end
-  end
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r      <= APB_IDLE;
@@ -170,7 +175,7 @@ module mh_regs_apb
       pslverr_r    <= 1'b0;
     end else begin
       state_r      <= state_nxt;
-      req_toggle_r <= req_toggle_nxt;
+      req_toggle_r <= req_toggle_r ^ launch;
       pslverr_r    <= pslverr_nxt;
     end
   end
@@ -198,6 +203,7 @@ module mh_regs_apb
   end
 
   assign o_req_toggle = req_toggle_r;
+  assign o_open       = open_apb;
   assign o_prdata     = prdata_r;
   assign o_pready     = (state_r == APB_RESP);
   assign o_pslverr    = (state_r == APB_RESP) && pslverr_r;
@@ -206,7 +212,7 @@ module mh_regs_apb
   // A request is launched only while the link is open and none is outstanding
   a_launch_open :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    launch |-> open_link && state_r == APB_PEND);
+    launch |-> open_apb && far_open && state_r == APB_PEND);
 
   a_launch_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) launch |-> ack_toggle_r == req_toggle_r);

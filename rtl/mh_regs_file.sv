@@ -19,13 +19,14 @@ module mh_regs_file
     output logic [APB_DATA_BITS-1:0] o_rsp_rdata,
     output logic                     o_rsp_err,
 
-    // Reset handshake
+    // Reset flush
     output logic o_in_reset,
-    output logic o_reset_req,
-    output logic o_reset_ack,
-    input  logic i_far_in_reset,
-    input  logic i_far_reset_req,
-    input  logic i_far_reset_ack,
+    output logic o_open,
+    output logic o_hs,
+    output logic o_echo,
+    input  logic i_far_open,
+    input  logic i_far_hs,
+    input  logic i_far_echo,
 
     // Configuration
     output logic                                   o_link_en,
@@ -55,6 +56,15 @@ module mh_regs_file
     input logic           [           1:0]                 i_rx_lat,
     input logic           [  CHANNELS-1:0][RCRED_BITS-1:0] i_rem_cred,
 
+    // Latency probe
+    output logic                       o_probe_arm,
+    output logic                       o_probe_channel,
+    output logic [     CLASS_BITS-1:0] o_probe_class,
+    input  logic                       i_probe_tx_done,
+    input  logic [PROBE_TIME_BITS-1:0] i_probe_tx_time,
+    input  logic                       i_probe_rx_done,
+    input  logic [PROBE_TIME_BITS-1:0] i_probe_rx_time,
+
     // Counter events
     input logic              i_evt_crc_err,
     input logic              i_evt_nak_sent,
@@ -81,12 +91,14 @@ module mh_regs_file
   localparam logic [RATIO_VALUES-1:0] MULT_13 = multiples(13);
 
   // Handshake state
-  logic far_in_reset;
-  logic far_reset_req;
-  logic far_reset_ack;
+  logic in_reset_r;
+  logic far_open;
+  logic far_hs;
+  logic far_echo;
   logic req_toggle_sync;
   logic req_toggle_r;
   logic open_link;
+  logic run;
   logic ack_toggle_r;
   logic ack_toggle_nxt;
 
@@ -118,6 +130,7 @@ module mh_regs_file
   logic sel_irq_status;
   logic sel_irq_enable;
   logic sel_err_status;
+  logic sel_probe_ctrl;
   logic [COUNTERS-1:0] sel_cnt;
   logic cnt_word;
   logic [REG_WORD_BITS-1:0] cnt_index;
@@ -129,6 +142,8 @@ module mh_regs_file
   logic [APB_DATA_BITS-1:0] weights_r;
   logic [APB_DATA_BITS-1:0] weights_nxt;
   logic [CLASS_BITS-1:0] ll_class_r;
+  logic [APB_DATA_BITS-1:0] probe_ctrl_r;
+  logic probe_arm_r;
   logic [15:0] replay_timeout_r;
   logic [7:0] replay_limit_r;
   logic [RATIO_BITS-1:0] shadow_p_r;
@@ -151,19 +166,20 @@ module mh_regs_file
   logic [COUNTERS-1:0][COUNT_BITS-1:0] cnt_r;
   logic [COUNTERS-1:0][INC_BITS-1:0] cnt_inc;
 
-  // Synchronize the APB side, taking its acknowledge as high until seen low
+  // Synchronize the APB side, taking it as closed and its echo as not matching
   mh_sync #(
       .WIDTH      (4),
       .RESET_VALUE(4'b0010)
   ) u_sync (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_d    ({i_far_in_reset, i_far_reset_req, i_far_reset_ack, i_req_toggle}),
-      .o_q    ({far_in_reset, far_reset_req, far_reset_ack, req_toggle_sync})
+      .i_d    ({i_far_open, i_far_hs, i_far_echo, i_req_toggle}),
+      .o_q    ({far_open, far_hs, far_echo, req_toggle_sync})
   );
 
-  // The request toggle takes one flop more than the reset flags. An APB reset can then
-  // never look like a new request, because its in-reset flag is seen first.
+  // Delay the request toggle by one flop more than the open flag. The toggle that an APB
+  // reset clears then never arrives before the closed APB side does, so it is followed
+  // and never taken for a request.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       req_toggle_r <= 1'b0;
@@ -172,23 +188,34 @@ module mh_regs_file
     end
   end
 
-  // Reset handshake
+  // Reset flush
   mh_regs_reset u_reset (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_far_in_reset(far_in_reset),
-      .i_far_req     (far_reset_req),
-      .i_far_ack     (far_reset_ack),
-      .o_in_reset    (o_in_reset),
-      .o_req         (o_reset_req),
-      .o_ack         (o_reset_ack),
-      .o_open        (open_link)
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_far_hs  (far_hs),
+      .i_far_echo(far_echo),
+      .o_hs      (o_hs),
+      .o_echo    (o_echo),
+      .o_open    (open_link)
   );
 
-  // Capture a new request, then execute it in the next cycle
-  assign capture = open_link && !acc_valid_r && (req_toggle_r != ack_toggle_r);
-  assign exec    = open_link && acc_valid_r;
-  assign wr      = exec && acc_write_r;
+  // Show the APB side that this domain is in reset
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_reset_r <= 1'b1;
+    end else begin
+      in_reset_r <= 1'b0;
+    end
+  end
+
+  assign o_in_reset = in_reset_r;
+  assign o_open     = open_link;
+
+  // Capture a new request while both sides are open, then execute it in the next cycle
+  assign run        = open_link && far_open;
+  assign capture    = run && !acc_valid_r && (req_toggle_r != ack_toggle_r);
+  assign exec       = run && acc_valid_r;
+  assign wr         = exec && acc_write_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -229,6 +256,7 @@ module mh_regs_file
   assign sel_irq_status = (acc_word_r == REG_IRQ_STATUS[APB_ADDR_BITS-1:2]);
   assign sel_irq_enable = (acc_word_r == REG_IRQ_ENABLE[APB_ADDR_BITS-1:2]);
   assign sel_err_status = (acc_word_r == REG_ERR_STATUS[APB_ADDR_BITS-1:2]);
+  assign sel_probe_ctrl = (acc_word_r == REG_PROBE_CTRL[APB_ADDR_BITS-1:2]);
 
   assign cnt_index = acc_word_r - REG_CNT_BASE[APB_ADDR_BITS-1:2];
   assign cnt_word  = (acc_addr >= REG_CNT_BASE) && (cnt_index < REG_WORD_BITS'(COUNTERS));
@@ -292,6 +320,20 @@ module mh_regs_file
       REG_IRQ_STATUS:     rdata[IRQ_BITS-1:0] = irq_status_r;
       REG_IRQ_ENABLE:     rdata[IRQ_BITS-1:0] = irq_enable_r;
       REG_ERR_STATUS:     rdata[ERR_BITS-1:0] = err_status_r;
+      REG_PROBE_CTRL:     rdata = probe_ctrl_r;
+      REG_PROBE_STATUS: begin
+        rdata[PROBE_TX_DONE] = i_probe_tx_done;
+        rdata[PROBE_RX_DONE] = i_probe_rx_done;
+        read_only            = 1'b1;
+      end
+      REG_PROBE_TX: begin
+        rdata[PROBE_TIME_BITS-1:0] = i_probe_tx_time;
+        read_only                  = 1'b1;
+      end
+      REG_PROBE_RX: begin
+        rdata[PROBE_TIME_BITS-1:0] = i_probe_rx_time;
+        read_only                  = 1'b1;
+      end
       default: begin
         if (cnt_word) begin
           for (int unsigned index = 0; index < COUNTERS; index++) begin
@@ -314,11 +356,12 @@ module mh_regs_file
     end
   end
 
-  // Acknowledge, returned to its agreed value while the link is not open
+  // Follow the request toggle while either side is closed, so that nothing launched
+  // before a reset is executed once both are open
   always_comb begin
     ack_toggle_nxt = ack_toggle_r;
-    if (!open_link) begin
-      ack_toggle_nxt = 1'b0;
+    if (!run) begin
+      ack_toggle_nxt = req_toggle_r;
     end else if (exec) begin
       ack_toggle_nxt = !ack_toggle_r;
     end
@@ -359,6 +402,8 @@ module mh_regs_file
       replay_timeout_r                     <= REPLAY_TIMEOUT_RESET;
       replay_limit_r                       <= REPLAY_LIMIT_RESET;
       irq_enable_r                         <= '0;
+      probe_ctrl_r                         <= '0;
+      probe_arm_r                          <= 1'b0;
     end else begin
       ctrl_r    <= ctrl_nxt;
       retrain_r <= wr && sel_ctrl && wbits[CTRL_RETRAIN];
@@ -375,6 +420,10 @@ module mh_regs_file
       if (wr && sel_irq_enable) begin
         irq_enable_r <= (irq_enable_r & ~wmask[IRQ_BITS-1:0]) | wbits[IRQ_BITS-1:0];
       end
+      if (wr && sel_probe_ctrl) begin
+        probe_ctrl_r <= ((probe_ctrl_r & ~wmask) | wbits) & PROBE_CTRL_RW_MASK;
+      end
+      probe_arm_r <= wr && sel_probe_ctrl && wbits[PROBE_ARM];
     end
   end
 
@@ -387,6 +436,11 @@ module mh_regs_file
   assign o_ll_class       = ll_class_r;
   assign o_replay_timeout = replay_timeout_r;
   assign o_replay_limit   = replay_limit_r;
+
+  // Arm the probe with the fields written in the same access
+  assign o_probe_arm      = probe_arm_r;
+  assign o_probe_channel  = probe_ctrl_r[PROBE_CHANNEL];
+  assign o_probe_class    = probe_ctrl_r[PROBE_CLASS+:CLASS_BITS];
 
   // Check the shadow ratio without a divider. Below 2**RATIO_BITS, two different values
   // that share a factor share one of the primes up to 13, and p = q is reduced only at 1/1.
@@ -543,10 +597,12 @@ module mh_regs_file
   assert property (@(posedge i_clk) disable iff (!i_rst_n) exec |=> !exec);
 
   a_no_capture_closed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) capture |-> open_link);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) capture |-> open_link && far_open);
 
-  a_ack_closed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !open_link |=> !o_ack_toggle);
+  a_ack_follows_closed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !run |=> o_ack_toggle == $past(
+      req_toggle_r
+  ));
 
   // Pending ratio is valid and stable until the switch
   a_pend_valid_ratio :

@@ -24,6 +24,10 @@ package mh_regs_pkg;
   localparam logic [APB_ADDR_BITS-1:0] REG_IRQ_STATUS = 12'h040;
   localparam logic [APB_ADDR_BITS-1:0] REG_IRQ_ENABLE = 12'h044;
   localparam logic [APB_ADDR_BITS-1:0] REG_ERR_STATUS = 12'h048;
+  localparam logic [APB_ADDR_BITS-1:0] REG_PROBE_CTRL = 12'h050;
+  localparam logic [APB_ADDR_BITS-1:0] REG_PROBE_STATUS = 12'h054;
+  localparam logic [APB_ADDR_BITS-1:0] REG_PROBE_TX = 12'h058;
+  localparam logic [APB_ADDR_BITS-1:0] REG_PROBE_RX = 12'h05C;
   localparam logic [APB_ADDR_BITS-1:0] REG_CNT_BASE = 12'h100;
 
   // Event counters, one word each from REG_CNT_BASE
@@ -93,6 +97,17 @@ package mh_regs_pkg;
   localparam int unsigned ERR_SYNC = 2;
   localparam int unsigned ERR_REPLAY_LIMIT = 3;
   localparam int unsigned ERR_RATIO = 4;
+
+  // Latency probe fields
+  localparam int unsigned PROBE_STAMP_BITS = 16;
+  localparam int unsigned PROBE_FRAC_BITS = 5;
+  localparam int unsigned PROBE_TIME_BITS = PROBE_STAMP_BITS + PROBE_FRAC_BITS;
+  localparam int unsigned PROBE_ARM = 0;
+  localparam int unsigned PROBE_CHANNEL = 4;
+  localparam int unsigned PROBE_CLASS = 8;
+  localparam logic [APB_DATA_BITS-1:0] PROBE_CTRL_RW_MASK = 32'h0000_0710;
+  localparam int unsigned PROBE_TX_DONE = 0;
+  localparam int unsigned PROBE_RX_DONE = 1;
 
   // Reset values
   localparam logic [WEIGHT_BITS-1:0] WEIGHT_RESET = 4'd1;

@@ -1,85 +1,73 @@
-// Reset handshake of one side of the register crossing
+// Reset flush of one side of the register crossing
 
-module mh_regs_reset (
+module mh_regs_reset #(
+    parameter int unsigned FLUSH_STEPS = 6
+) (
     input logic i_clk,
     input logic i_rst_n,
 
     // Far side, already synchronized
-    input logic i_far_in_reset,
-    input logic i_far_req,
-    input logic i_far_ack,
+    input logic i_far_hs,
+    input logic i_far_echo,
 
     // This side
-    output logic o_in_reset,
-    output logic o_req,
-    output logic o_ack,
+    output logic o_hs,
+    output logic o_echo,
     output logic o_open
 );
 
-  typedef enum logic [1:0] {
-    RESET_WAIT_LOW,
-    RESET_REQ,
-    RESET_RELEASE,
-    RESET_DONE
-  } reset_state_e;
+  localparam int unsigned STEP_BITS = unsigned'($clog2(FLUSH_STEPS + 1));
 
-  reset_state_e state_r;
-  reset_state_e state_nxt;
-  logic ack_r;
+  logic hs_r;
+  logic echo_r;
+  logic open_r;
+  logic [STEP_BITS-1:0] steps_r;
+  logic match;
 
-  // Announce this side's reset with a return-to-zero request. The acknowledge must be seen
-  // low before the request rises, so an acknowledge left over from an earlier reset of this
-  // side is never taken for a new one.
-  always_comb begin
-    state_nxt = state_r;
-    case (state_r)
-      RESET_WAIT_LOW: begin
-        if (!i_far_ack) begin
-          state_nxt = RESET_REQ;
-        end
-      end
-
-      RESET_REQ: begin
-        if (i_far_ack) begin
-          state_nxt = RESET_RELEASE;
-        end
-      end
-
-      RESET_RELEASE: begin
-        if (!i_far_ack) begin
-          state_nxt = RESET_DONE;
-        end
-      end
-
-      RESET_DONE: state_nxt = RESET_DONE;
-
-      default: state_nxt = RESET_WAIT_LOW;
-    endcase
-  end
+  // Open only after the far side has echoed FLUSH_STEPS flips of the flush bit. The
+  // synchronizers and the far echo register hold at most four values from before this
+  // reset, so the later echoes can only answer flips made after it, whatever the ratio
+  // of the two clocks.
+  assign match = (i_far_echo == hs_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r <= RESET_WAIT_LOW;
-      ack_r   <= 1'b0;
-    end else begin
-      state_r <= state_nxt;
-      ack_r   <= i_far_req;
+      hs_r    <= 1'b0;
+      open_r  <= 1'b0;
+      steps_r <= '0;
+    end else if (!open_r && match) begin
+      steps_r <= steps_r + 1'b1;
+      if (steps_r == STEP_BITS'(FLUSH_STEPS - 1)) begin
+        open_r <= 1'b1;
+      end else begin
+        hs_r <= !hs_r;
+      end
     end
   end
 
-  // Follow the far request. The far request can arrive a cycle before the far in-reset
-  // flag, so either one keeps the link closed.
-  assign o_ack      = ack_r;
-  assign o_req      = (state_r == RESET_REQ);
-  assign o_in_reset = (state_r != RESET_DONE);
-  assign o_open     = (state_r == RESET_DONE) && !i_far_in_reset && !i_far_req;
+  // Echo the far flush bit
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      echo_r <= 1'b0;
+    end else begin
+      echo_r <= i_far_hs;
+    end
+  end
+
+  assign o_hs   = hs_r;
+  assign o_echo = echo_r;
+  assign o_open = open_r;
 
 `ifndef SYNTHESIS
-  a_req_after_low :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(o_req) |-> $past(!i_far_ack));
+  a_open_stays :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_open |=> o_open);
 
-  a_done_stays :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_in_reset |=> !o_in_reset);
+  a_hs_closed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_open |=> $stable(o_hs));
+
+  a_open_after_steps :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $rose(o_open) |-> steps_r == STEP_BITS'(FLUSH_STEPS));
 `endif
 
 endmodule

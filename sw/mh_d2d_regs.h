@@ -21,6 +21,10 @@
 #define MH_REG_IRQ_STATUS      0x040u
 #define MH_REG_IRQ_ENABLE      0x044u
 #define MH_REG_ERR_STATUS      0x048u
+#define MH_REG_PROBE_CTRL      0x050u
+#define MH_REG_PROBE_STATUS    0x054u
+#define MH_REG_PROBE_TX        0x058u
+#define MH_REG_PROBE_RX        0x05Cu
 
 /* Event counters, 32 bits, saturating */
 #define MH_REG_CNT_CRC_ERR       0x100u
@@ -137,6 +141,25 @@
 #define MH_ERR_REPLAY_LIMIT_MASK 0x00000008u
 #define MH_ERR_RATIO_MASK        0x00000010u
 #define MH_ERR_ALL_MASK          0x0000001Fu
+
+/* PROBE_CTRL; ARM is a write-one pulse that reads as zero */
+#define MH_PROBE_ARM_MASK      0x00000001u
+#define MH_PROBE_CHANNEL_SHIFT 4u
+#define MH_PROBE_CHANNEL_MASK  0x00000010u
+#define MH_PROBE_CLASS_SHIFT   8u
+#define MH_PROBE_CLASS_MASK    0x00000700u
+
+/* PROBE_STATUS */
+#define MH_PROBE_TX_DONE_MASK 0x00000001u
+#define MH_PROBE_RX_DONE_MASK 0x00000002u
+
+/* PROBE_TX and PROBE_RX, in 1/32 link cycles, rounded down */
+#define MH_PROBE_TIME_MASK   0x001FFFFFu
+#define MH_PROBE_FRAC_SHIFT  0u
+#define MH_PROBE_FRAC_MASK   0x0000001Fu
+#define MH_PROBE_CYCLES_SHIFT 5u
+#define MH_PROBE_CYCLES_MASK 0x001FFFE0u
+#define MH_PROBE_FRAC_PER_CYCLE 32u
 
 /* Build a ratio word for RATIO_SHADOW */
 #define MH_RATIO(p, q) \

@@ -25,6 +25,10 @@ module tb_mh_regs;
   localparam logic [11:0] IRQ_STATUS = 12'h040;
   localparam logic [11:0] IRQ_ENABLE = 12'h044;
   localparam logic [11:0] ERR_STATUS = 12'h048;
+  localparam logic [11:0] PROBE_CTRL = 12'h050;
+  localparam logic [11:0] PROBE_STATUS = 12'h054;
+  localparam logic [11:0] PROBE_TX = 12'h058;
+  localparam logic [11:0] PROBE_RX = 12'h05C;
   localparam logic [11:0] CNT_BASE = 12'h100;
   localparam int unsigned COUNTERS = 14;
 
@@ -100,6 +104,16 @@ module tb_mh_regs;
   logic [3:0] evt_lost_msg;
   logic evt_replay_limit;
 
+  // Latency probe
+  logic probe_arm;
+  logic probe_channel;
+  logic [CLASS_BITS-1:0] probe_class;
+  logic probe_tx_done;
+  logic [20:0] probe_tx_time;
+  logic probe_rx_done;
+  logic [20:0] probe_rx_time;
+  int unsigned arm_pulses;
+
   int unsigned errors;
   int unsigned retrain_pulses;
 
@@ -140,6 +154,13 @@ module tb_mh_regs;
       .i_tx_lat           (tx_lat),
       .i_rx_lat           (rx_lat),
       .i_rem_cred         (rem_cred),
+      .o_probe_arm        (probe_arm),
+      .o_probe_channel    (probe_channel),
+      .o_probe_class      (probe_class),
+      .i_probe_tx_done    (probe_tx_done),
+      .i_probe_tx_time    (probe_tx_time),
+      .i_probe_rx_done    (probe_rx_done),
+      .i_probe_rx_time    (probe_rx_time),
       .i_evt_crc_err      (evt_crc_err),
       .i_evt_nak_sent     (evt_nak_sent),
       .i_evt_nak_rcvd     (evt_nak_rcvd),
@@ -167,10 +188,13 @@ module tb_mh_regs;
     forever #(apb_half) apb_clk = ~apb_clk;
   end
 
-  // Count retrain pulses
+  // Count retrain and probe arm pulses
   always @(posedge lnk_clk) begin
     if (lnk_rst_n && sw_retrain) begin
       retrain_pulses <= retrain_pulses + 1;
+    end
+    if (lnk_rst_n && probe_arm) begin
+      arm_pulses <= arm_pulses + 1;
     end
   end
 
@@ -330,7 +354,11 @@ module tb_mh_regs;
         '{REM_CRED, 32'h0, 32'h0, 1'b1},
         '{IRQ_STATUS, 32'h0, 32'h0, 1'b0},
         '{IRQ_ENABLE, 32'h0, 32'h0000_000F, 1'b0},
-        '{ERR_STATUS, 32'h0, 32'h0, 1'b0}
+        '{ERR_STATUS, 32'h0, 32'h0, 1'b0},
+        '{PROBE_CTRL, 32'h0, 32'h0000_0710, 1'b0},
+        '{PROBE_STATUS, 32'h0, 32'h0, 1'b1},
+        '{PROBE_TX, 32'h0, 32'h0, 1'b1},
+        '{PROBE_RX, 32'h0, 32'h0, 1'b1}
     };
   endtask
 
@@ -644,8 +672,17 @@ module tb_mh_regs;
     expect_read(RATIO_ACTIVE, 32'h0000_0807, '1);
     expect_read(XING_LAT, 32'h0000_0102, '1);
     expect_read(REM_CRED, 32'h0000_1120, '1);
+
+    // Invert the single-bit inputs so that each bit is seen at both levels
+    @(negedge lnk_clk);
+    link_state  = LINK_ACTIVE;
+    phy_link_up = 1'b0;
+    locked      = 1'b0;
+    xing_run    = 1'b1;
+    expect_read(STATUS, 32'h0000_0044, '1);
     @(negedge lnk_clk);
     link_state  = LINK_DOWN;
+    xing_run    = 1'b0;
     phy_link_up = 1'b0;
     locked      = 1'b0;
     act_p       = 6'd1;
@@ -653,6 +690,38 @@ module tb_mh_regs;
     tx_lat      = 2'd0;
     rx_lat      = 2'd0;
     rem_cred    = '0;
+  endtask
+
+  // Probe control fields, the arm pulse, and the results from the probe inputs
+  task automatic check_probe();
+    int unsigned pulses_before;
+    $display("phase: latency probe registers");
+    pulses_before = arm_pulses;
+    write_ok(PROBE_CTRL, 32'h0000_0510);
+    link_cycles(4);
+    if (arm_pulses != pulses_before) fail("probe armed without ARM");
+    if (probe_channel != 1'b1 || probe_class != 3'd5) fail("probe fields do not follow PROBE_CTRL");
+    write_ok(PROBE_CTRL, 32'h0000_0301);
+    link_cycles(4);
+    if (arm_pulses != pulses_before + 1) begin
+      fail($sformatf("%0d arm pulses for one ARM write", arm_pulses - pulses_before));
+    end
+    if (probe_channel != 1'b0 || probe_class != 3'd3) fail("probe fields do not follow PROBE_CTRL");
+    expect_read(PROBE_CTRL, 32'h0000_0300, '1);
+    @(negedge lnk_clk);
+    probe_tx_done   = 1'b1;
+    probe_tx_time   = 21'h1A_BCDE;
+    probe_rx_done   = 1'b1;
+    probe_rx_time   = 21'h1F_FFFF;
+    expect_read(PROBE_STATUS, 32'h3, '1);
+    expect_read(PROBE_TX, 32'h001A_BCDE, '1);
+    expect_read(PROBE_RX, 32'h001F_FFFF, '1);
+    @(negedge lnk_clk);
+    probe_tx_done   = 1'b0;
+    probe_tx_time   = '0;
+    probe_rx_done   = 1'b0;
+    probe_rx_time   = '0;
+    write_ok(PROBE_CTRL, 32'h0);
   endtask
 
   // Leave both toggles at 1, the case that a reset of one side alone gets wrong
@@ -807,6 +876,7 @@ module tb_mh_regs;
       int choice;
       int apb_reset_at;
       bit link_hit;
+      bit write_done;
 
       // Vary the APB clock against the link clock
       if (round % 500 == 0) begin
@@ -814,6 +884,7 @@ module tb_mh_regs;
         apb_half = (round / 500 % 3 == 0) ? 850 : (round / 500 % 3 == 1) ? 2311 : 6007;
       end
 
+      write_done   = 1'b0;
       choice       = $urandom_range(99);
       apb_reset_at = ($urandom_range(9) == 0) ? $urandom_range(12) : -1;
       link_hit     = ($urandom_range(9) == 0);
@@ -829,6 +900,7 @@ module tb_mh_regs;
         wdata = 32'($urandom_range(65535));
         apb_access(1'b1, REPLAY_TIMEOUT, wdata, 4'hF, apb_reset_at, $urandom_range(3, 1), data,
                    result);
+        write_done = (result != ACCESS_ERR);
         if (result == ACCESS_OK) begin
           model = wdata[15:0];
           known = 1'b1;
@@ -847,13 +919,18 @@ module tb_mh_regs;
         if (result == ACCESS_OK && known && !link_hit && data[15:0] != model) begin
           fail($sformatf("REPLAY_TIMEOUT read 0x%04x, expected 0x%04x", data[15:0], model));
         end
+        if (result == ACCESS_OK && !known && !link_hit) begin
+          model = data[15:0];
+          known = 1'b1;
+        end
       end
 
-      // Wait out a link reset of this round, after which the model holds the reset value
+      // Wait out a link reset of this round. A write that completed or was cut may have
+      // waited for the flush and taken effect after the reset, so its value is then unknown.
       if (link_hit) begin
         link_cycles(30);
         model = 16'd256;
-        known = 1'b1;
+        known = !write_done;
       end
     end
     apb_cycles(4);
@@ -868,6 +945,84 @@ module tb_mh_regs;
     if (link_resets == 0 || apb_resets == 0) fail("stress ran without resets of both sides");
   endtask
 
+  // Sweep the start of a STATUS read around the end of a long link-domain reset, and
+  // report how long after the rise accesses still end with PSLVERR or wait for the flush
+  task automatic measure_first_access(input int unsigned half);
+    localparam int FIRST = -24;
+    localparam int LAST = 80;
+    realtime apb_period;
+    realtime rise;
+    realtime start;
+    realtime last_err;
+    realtime wait_end;
+    realtime normal;
+    realtime began[LAST-FIRST+1];
+    realtime ended[LAST-FIRST+1];
+    logic [31:0] data;
+    access_e result;
+    int unsigned errs_after_rise;
+    apb_half        = half;
+    apb_period      = 2.0 * half;
+    last_err        = -1.0e9;
+    wait_end        = 0.0;
+    normal          = 1.0e9;
+    errs_after_rise = 0;
+    $display("phase: first STATUS read after a link-domain reset, APB period %0d ps",
+             2 * half);
+    for (int offset = FIRST; offset <= LAST; offset++) begin
+      @(negedge lnk_clk);
+      lnk_rst_n = 1'b0;
+      rise = $realtime + 40.0 * LNK_PERIOD;
+      fork
+        begin
+          #(rise - $realtime);
+          lnk_rst_n = 1'b1;
+        end
+        begin
+          if (rise + offset * apb_period > $realtime) #(rise + offset * apb_period - $realtime);
+          start = $realtime;
+          read_reg(STATUS, data, result);
+        end
+      join
+
+      // Keep the times of reads that start at or after the rise
+      began[offset-FIRST] = -1.0;
+      if (result == ACCESS_ERR) begin
+        if (start - rise > last_err) last_err = start - rise;
+        if (start >= rise) errs_after_rise++;
+      end else if (result != ACCESS_OK) begin
+        fail("STATUS read around a link reset was cut short");
+      end else if (start >= rise) begin
+        began[offset-FIRST] = start - rise;
+        ended[offset-FIRST] = $realtime - rise;
+        if ($realtime - start < normal) normal = $realtime - start;
+      end
+      link_cycles(200);
+    end
+
+    // A read waited when it took more than two cycles of each clock over the shortest one,
+    // which is more than the synchronizer phases can add
+    for (int index = 0; index <= LAST - FIRST; index++) begin
+      if (began[index] >= 0.0 &&
+          ended[index] - began[index] > normal + 2.0 * apb_period + 2.0 * LNK_PERIOD &&
+          ended[index] > wait_end) begin
+        wait_end = ended[index];
+      end
+    end
+    $display("    last start with PSLVERR: %0.1f link cycles (%0.1f APB cycles) from the rise",
+             last_err / LNK_PERIOD, last_err / apb_period);
+    $display("    latest end of a read that waited: %0.1f link cycles (%0.1f APB cycles) after the rise",
+             wait_end / LNK_PERIOD, wait_end / apb_period);
+    $display("    undisturbed read: %0.1f link cycles (%0.1f APB cycles)", normal / LNK_PERIOD,
+             normal / apb_period);
+    if (errs_after_rise != 0) fail("a read started after the rise ended with PSLVERR");
+    if (last_err < -1.0e8) fail("no read before the rise ended with PSLVERR");
+    if (began[LAST-FIRST] < 0.0 || wait_end >= began[LAST-FIRST]) begin
+      fail("reads still wait at the end of the sweep");
+    end
+    apb_half = 5000;
+  endtask
+
   initial begin
     int unsigned seed;
     if ($value$plusargs("seed=%d", seed)) begin
@@ -875,6 +1030,7 @@ module tb_mh_regs;
     end
     errors         = 0;
     retrain_pulses = 0;
+    arm_pulses     = 0;
     build_table();
 
     // Both domains in reset, inputs quiet
@@ -896,6 +1052,10 @@ module tb_mh_regs;
     tx_lat      = 2'd0;
     rx_lat      = 2'd0;
     rem_cred    = '0;
+    probe_tx_done   = 1'b0;
+    probe_tx_time   = '0;
+    probe_rx_done   = 1'b0;
+    probe_rx_time   = '0;
     clear_events();
     apb_cycles(4);
     link_cycles(4);
@@ -911,6 +1071,7 @@ module tb_mh_regs;
     check_status();
     check_counters();
     check_irq();
+    check_probe();
     check_ratio_busy();
     apb_half = 1000;
     check_ratios();
@@ -927,6 +1088,9 @@ module tb_mh_regs;
     check_apb_reset(1);
     check_double_reset(1'b1);
     check_double_reset(1'b0);
+    measure_first_access(700);
+    measure_first_access(1563);
+    measure_first_access(5000);
     apb_half = 5000;
     stress(STRESS_ROUNDS);
 
