@@ -4,6 +4,7 @@ SHELL := /bin/bash
 BUILD := build
 RTL_F := rtl/mh_d2d.f
 JOBS ?= $(shell nproc)
+FORMAL_JOBS ?= $(shell n=$$(nproc); echo $$(( n > 4 ? 4 : n )))
 VERILATOR ?= verilator
 # slang runs with every warning but four groups about signedness and operand
 # types, which loop indices (int) against widths (int unsigned) raise all over;
@@ -54,10 +55,9 @@ mutants:
 latency:
 	dv/tb/run_top.sh latency_table
 
-# Prove the sequencer properties with SymbiYosys
+# Prove the sequencer and crossing properties with SymbiYosys
 formal:
-	@mkdir -p $(BUILD)/formal
-	cd formal && sby -j 2 -f --prefix ../$(BUILD)/formal/mh_rseq mh_rseq.sby
+	JOBS=$(FORMAL_JOBS) bash formal/run.sh $(BUILD)/formal
 
 # Synthesize the full-size design for ASAP7 and time it at both corners
 synth:

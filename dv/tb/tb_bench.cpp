@@ -43,6 +43,9 @@ void FabricClock::advance() {
 }
 
 Bench::Bench(const BenchConfig &cfg, VerilatedContext *ctx) : cfg_(cfg), ctx_(ctx), rng(cfg.seed) {
+  // Keep assertions off until the power-on link reset has taken effect, because the
+  // link logic runs from its random start state until the reset controller applies it
+  ctx_->assertOn(false);
   for (int d = 0; d < kDies; d++) {
     dut_[d] = std::make_unique<Vmh_d2d>(ctx_, d == 0 ? "die_a" : "die_b");
     wire[d] = std::make_unique<mh::WireMonitor>(&model[d][mh::kChMsg], &model[d][mh::kChStr]);
@@ -236,6 +239,11 @@ void Bench::pre_link() {
 }
 
 void Bench::post_link() {
+  if (!asserts_live_ && !in_reset_[0] && !in_reset_[1]) {
+    ctx_->assertOn(true);
+    asserts_live_ = true;
+  }
+
   // Release a link reset that has run its time, then apply a requested one
   for (int d = 0; d < kDies; d++) {
     if (in_reset_[d] && link_edge_ >= reset_until_[d][kLink]) {
@@ -253,7 +261,10 @@ void Bench::post_link() {
       in_reset_[d] = true;
       reset_on_[d][kLink] = true;
       resets_applied_[d][kLink]++;
-      link_reset_from_[d] = Rat(int64_t(link_edge_) + 1);
+      // The ports may accept until the link logic enters reset, at most 2q/p + 4
+      // link edges after the edge that samples the request
+      link_reset_from_[d] =
+          Rat(int64_t(link_edge_) + 1 + 2 * int64_t(fabric[d].q) / int64_t(fabric[d].p) + 4);
       link_reset_to_[d] = kNever;
       await_sync_[d] = true;
       wire[d]->fresh_allowed++;

@@ -256,6 +256,7 @@ class Bench {
   bool ratio_load_pre_[kDies] = {false, false};
   bool boundary_pre_[kDies] = {false, false};
   bool in_reset_[kDies] = {true, true};
+  bool asserts_live_ = false;
   bool reset_on_[kDies][kDomains] = {{true, true, true}, {true, true, true}};
   bool reset_request_[kDies][kDomains] = {};
   int resets_applied_[kDies][kDomains] = {};
