@@ -211,7 +211,10 @@ the 256-bit port. ``i_msg_tx_len`` gives the length in beats minus one, and
 beat b is in bits [64b+63:64b]. Beats above the length are ignored on
 transmit and are zero on receive. A transfer takes place at a fabric edge
 where valid and ready are both high. ``o_msg_tx_ready`` comes from a register
-and never depends on ``i_msg_tx_valid``.
+and never depends on ``i_msg_tx_valid``. It is also gated by ``i_fab_rst_n``
+so that no transfer is accepted in the first cycle of a fabric reset, which
+makes a path from that reset input to the ready and valid outputs of both
+ports.
 
 On receive, ``o_msg_rx_valid``, ``o_msg_rx_data`` and ``o_msg_rx_len`` come
 from registers. Once valid is high it stays high with stable data and length
@@ -262,8 +265,9 @@ enabled, no ratio change is draining, and the channel holds a transmit-queue
 credit. There are TXQ_BEATS / 4 = 8 such credits per channel, one per
 message whatever its length. Ready can therefore drop after eight messages
 even when the link is idle, for the short time until the transmit queue has
-passed them on. A receive port can hold the consumer's ready low for as long
-as it likes. Nothing is lost, and the other channel keeps its full rate,
+passed them on. The fabric-side receive buffer holds RXO_MSGS = 8 messages
+per channel, counting the port's output register. A receive port can hold the
+consumer's ready low for as long as it likes. Nothing is lost, and the other channel keeps its full rate,
 because every buffer behind a port is protected by credits.
 
 
@@ -289,7 +293,9 @@ link-side transfer from the next link edge, stops the fabric side within three
 fabric edges through a synchronizer, counts a sync error, and locks again on
 the next sync pulse. It does not drain on the old phase, because after a phase
 slip the old schedule no longer gives a full link period. Messages in the
-crossings at that moment may be lost.
+crossings at that moment may be lost, at most XING_SLOTS = 4 per crossing. A
+pulse one cycle late counts two sync errors, one for the missing pulse and one
+for the late one.
 
 The clock generator follows this contract:
 
@@ -333,6 +339,13 @@ reads the slot of fabric edge j, and the link side reads or writes the same
 slot at the paired link edge. Every slot carries its write index, and a
 reader ignores a slot that was not written for the index it expects. A
 crossing has no full or empty state. Flow control lives in the credits.
+
+A run of the crossings that starts after they were stopped begins at slot
+index 0 with a priming lap. For the first four fabric edges both sides write
+their slots and neither reads them, so no stale slot from an earlier run can
+match, and a transmit port first accepts at the sixth fabric edge of the run.
+A ratio change restarts a running run at its boundary with the index counting
+on and no priming lap.
 
 The crossing latency is T in both directions when p = 1 (1/1, 1/2, 1/3 and
 1/4), because then every fabric edge falls on a link edge. Otherwise it is
@@ -417,7 +430,8 @@ Header
      - replayed
 
 Fresh fields are rewritten every time a flit is sent, including a replay, and
-the CRC is computed after them. A sequenced flit carries at most one stream
+the CRC is computed after them. A receiver takes the reserved end code 3 as an
+end without TLAST. A sequenced flit carries at most one stream
 message end. Unused slots, their end bits, and unused header fields are zero.
 A sequenced flit may carry no beat at all when it returns credits. A NUL
 carries only fmt, seq, ack and nak, with zero payload.
@@ -566,8 +580,9 @@ Words received while ``i_phy_link_up`` is low are ignored.
 #. A side that becomes active clears its fresh flag. Without a fresh
    bring-up, it replays its outstanding flits from the far side's exp_seq.
 
-An active side ignores an INIT with cleaned = 1, which is a late copy from the
-same bring-up, and retrains on an INIT with cleaned = 0, which shows that the
+A side that receives no good INIT for 1,024 link cycles while in INIT or
+CLEANED retrains. An active side ignores an INIT with cleaned = 1, which is a
+late copy from the same bring-up, and retrains on an INIT with cleaned = 0, which shows that the
 far side has started a new bring-up.
 
 The clean-up of a fresh bring-up is done once per bring-up:
@@ -751,13 +766,14 @@ Each domain has its own reset, and each can be reset alone.
      - Lost
      - Rest of the adapter
    * - link
-     - Replay buffer, transmit queues, receive buffers, link state, the
-       register file
-     - The transmit ports stop accepting, and accept again only once the
-       crossings have restarted at the running ratio. The far die sees a
-       fresh INIT and cleans up.
+     - Replay buffer, transmit queues, receive buffers, the messages in the
+       crossings, link state, the register file
+     - The transmit ports stop accepting before the link logic enters reset,
+       and accept again only once the crossings have restarted at the running
+       ratio. The far die sees a fresh INIT and cleans up.
    * - fabric
-     - The fabric-side receive buffers and the messages in the crossings
+     - The fabric-side receive buffers (up to RXO_MSGS = 8 messages per
+       channel) and the messages in the crossings
      - The link side stops the crossings at once, holds delivery in its
        receive buffers and keeps the link up. The crossings restart at the
        first boundary after the reset ends.
@@ -774,8 +790,24 @@ message arrives exactly once and in order.
 After any restart of the crossings, a side that spends a local credit starts
 with none, and the side that owns the buffer advertises its real free space.
 A port that is in reset, or whose link-side logic is in reset, never accepts a
-transfer. The known limits of the current design around resets are listed in
-the README.
+transfer. A link-domain reset therefore takes effect in two steps. A request
+of any length, even one link cycle, is latched. The adapter first stops the
+fabric side of the crossings and then resets the link logic, at most
+floor(2q/p) + 4 link edges after the first edge that samples ``i_lnk_rst_n``
+low (12 at 1/4, 6 at 7/8 and 1/1). The link logic stays in reset for at least
+4 link cycles and until ``i_lnk_rst_n`` is high. The transmit ports may accept
+until the link logic enters reset, and those messages are lost with the
+transmit queues. The fabric clock must run while ``i_lnk_rst_n`` is low.
+Until the first link reset has taken effect after power-up, the link-domain
+outputs other than ``o_ratio_load`` are unknown.
+
+After a reset of either domain, the register crossing stays closed until the
+other domain has echoed six flips of a flush bit, so no request from before the
+reset is ever executed. An access that starts after the register file's link
+reset has ended never ends with PSLVERR. It waits at most 28 link cycles plus
+28 APB cycles while the APB period is above a fifth of the link period. An
+access that was waiting when the link reset started ends with PSLVERR after 8
+APB cycles, and any effect it had was cleared by the reset.
 
 
 Registers
@@ -788,10 +820,10 @@ read-only register, and any access while the link domain is in reset end with
 PSLVERR and change nothing. The register file sits in the link domain and is
 reached through a request and acknowledge handshake, so PREADY is low for a few
 cycles of both clocks on every access. After either side's reset, the two sides
-run a reset handshake before any access proceeds. An access that meets the APB
-side's own reset handshake waits with PREADY low, and an access while the link
-domain is in reset, or still in its handshake, ends with PSLVERR. An access cut
-short by an APB reset may or may not have been performed.
+run a reset handshake (see Resets) before any access proceeds, and an access
+meanwhile waits with PREADY low. An access ends with PSLVERR once it has seen
+the link domain in reset for 8 APB cycles. An access cut short by an APB reset
+may or may not have been performed.
 
 .. list-table::
    :header-rows: 1
@@ -891,6 +923,27 @@ short by an APB reset may or may not have been performed.
      - W1C
      - 0
      - [0] CRC, [1] PROTO, [2] SYNC, [3] REPLAY_LIMIT, [4] RATIO
+   * - 0x050
+     - PROBE_CTRL
+     - RW
+     - 0
+     - [0] ARM (write 1 to arm, reads 0), [4] CHANNEL (0 message, 1 stream),
+       [10:8] CLASS
+   * - 0x054
+     - PROBE_STATUS
+     - RO
+     - 0
+     - [0] TX_DONE, [1] RX_DONE
+   * - 0x058
+     - PROBE_TX
+     - RO
+     - 0
+     - [20:0] transmit half in 1/32 link cycle ([4:0] fraction)
+   * - 0x05C
+     - PROBE_RX
+     - RO
+     - 0
+     - [20:0] receive half in 1/32 link cycle ([4:0] fraction)
    * - 0x100 to 0x134
      - counters
      - RW
@@ -900,12 +953,40 @@ short by an APB reset may or may not have been performed.
        NULL_DROP, LOST_FLITS, LOST_MSG_MSG, LOST_MSG_STR, REPLAY_LIMIT. A write
        loads the counter.
 
+REPLAY counts replays started for any cause and REPLAYED_FLIT counts replayed
+words. NAK_SENT counts words sent with the nak bit set, which is one word per
+NAK. LOST_FLITS can include flits that carried only credit returns, whose
+credits the clean-up restores.
+
 ``o_irq`` is high one link cycle after any bit is set in both IRQ_STATUS and
 IRQ_ENABLE. A counter written in the same cycle as its event loads the written
 value plus the event. LOST_FLITS adds the number of replay-buffer flits that a
 clean-up discards, and the LOST_MSG counters add the messages dropped by the
 packer and the unpacker of that channel. The C header ``sw/mh_d2d_regs.h``
 gives every offset, field and reset value.
+
+
+Latency probe
+~~~~~~~~~~~~~
+
+The probe measures the latency of one marker message. Writing PROBE_CTRL with
+ARM set clears both done bits, and the next message on the chosen channel
+whose beat 0 bits [2:0] equal CLASS is the marker. Arm the probe on both dies
+while no marker message is queued or in flight. On the transmitting die,
+PROBE_TX is the time from the fabric edge that accepted the marker to the link
+edge after which the flit carrying its first beat is on ``o_phy_tx_data``. On
+the receiving die, PROBE_RX is the time from the link edge after which that
+flit is on ``i_phy_rx_data`` to the fabric edge after which the first beat is
+valid on the port. Fabric edges are placed on the link time line through the
+sequencer's schedule: in link cycle k of a hyperperiod, with a = kp mod q, a
+fabric edge lies (q - a)/p link periods after the cycle's opening edge, or on
+it when a = 0.
+
+Each half is rounded down to a multiple of 1/32 link cycle, so PROBE_TX of the
+transmitting die plus PROBE_RX of the receiving die is between L - 60/992 and
+L link cycles for an end-to-end latency of L link cycles without the PHY delay.
+A done bit rises up to 8 link cycles after its event, and the halves wrap at
+65,536 link cycles.
 
 
 Errors
