@@ -628,6 +628,7 @@ void Bench::new_message(int d, int ch) {
         cls = (cls + 1) % 8;
       }
     }
+    if (c.force_class >= 0) cls = c.force_class;
     tp.len = len;
     tp.data[0] = tag << 8 | (tp.data[0] & 0xf8) | uint64_t(cls);
     return;
@@ -647,6 +648,9 @@ void Bench::new_message(int d, int ch) {
   tp.last = uniform() < c.last_rate;
   int first = __builtin_ctz(tp.keep);
   tp.data[first] = tag << 8 | (tp.data[first] & 0xff);
+
+  // Granule packing makes the first kept granule beat 0, so its low bits carry the class
+  if (c.force_class >= 0) tp.data[first] = (tp.data[first] & ~uint64_t(7)) | uint64_t(c.force_class);
 }
 
 void Bench::drive_tx(int d, int ch) {

@@ -68,6 +68,7 @@ struct TxSettings {
   double last_rate = 0.3;
   int ll_class = -1;
   double ll_rate = 0.0;
+  int force_class = -1;
   uint64_t limit = UINT64_MAX;
   int64_t phase_period = 0;
   Rat phase;

@@ -1,0 +1,159 @@
+// Latency probe against the harness measurement
+
+#include <cstdio>
+#include <string>
+
+#include "mh_d2d_regs.h"
+#include "tb_case.h"
+#include "tb_regs.h"
+
+namespace tb {
+
+namespace {
+
+std::string marker_name(int sender, int ch, int repeat) {
+  return std::string("die ") + kDieName[sender] + " to " + kDieName[1 - sender] + " " +
+         kChannelName[ch] + " marker " + std::to_string(repeat + 1);
+}
+
+// Send exactly one message of a given class and wait for its delivery
+bool send_one(Bench &bench, int sender, int ch, int message_class, size_t &sample) {
+  TxPort &port = bench.tx[sender][ch];
+  port.cfg.enabled = true;
+  port.cfg.rate = 1.0;
+  port.cfg.phase_period = 0;
+  port.cfg.force_class = message_class;
+  port.cfg.limit = port.count + 1;
+  uint64_t before = bench.rx[1 - sender][ch].delivered;
+  size_t samples = bench.latencies.size();
+  auto arrived = [&] { return bench.rx[1 - sender][ch].delivered > before; };
+  bool ok = bench.run_until(arrived, 4000, "a probe message to arrive");
+  port.cfg.enabled = false;
+  port.cfg.force_class = -1;
+  if (!ok) return false;
+  if (bench.latencies.size() != samples + 1) {
+    bench.fail("expected one latency sample per probe message");
+    return false;
+  }
+  sample = samples;
+  return true;
+}
+
+bool read_status(Bench &bench, int die, uint32_t &status) {
+  return read_reg(bench, die, MH_REG_PROBE_STATUS, status);
+}
+
+}  // namespace
+
+// Arm the probe on both dies, send one marker and compare the halves with the harness
+bool test_probe(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
+  if (!bring_up(bench)) return false;
+  if (!bench.run_cycles(uint64_t(cfg.delay) + 8) || !apply_traffic(cf, bench)) return false;
+  bench.stop_traffic();
+
+  int repeats = int(cf.number("repeats", 3));
+  int senders = int(cf.number("probe_senders", 1));
+  uint64_t gap = uint64_t(cf.number("gap", 40));
+  int markers = 0;
+  Rat worst_low(0);
+
+  for (int sender = 0; sender < senders; sender++) {
+    int receiver = 1 - sender;
+    for (int ch = 0; ch < mh::kChannels; ch++) {
+      for (int r = 0; r < repeats; r++) {
+        std::string what = marker_name(sender, ch, r);
+        int marker_class = int(bench.rng() % 8);
+        int other_class = (marker_class + 1 + int(bench.rng() % 7)) % 8;
+
+        // Arm both dies
+        uint32_t ctrl = MH_PROBE_ARM_MASK | (uint32_t(ch) << MH_PROBE_CHANNEL_SHIFT) |
+                        (uint32_t(marker_class) << MH_PROBE_CLASS_SHIFT);
+        printf("  %s: class %d, decoy class %d\n", what.c_str(), marker_class, other_class);
+        if (!write_reg(bench, sender, MH_REG_PROBE_CTRL, ctrl) ||
+            !write_reg(bench, receiver, MH_REG_PROBE_CTRL, ctrl)) {
+          return false;
+        }
+
+        // Expect clear done bits after arming
+        uint32_t tx_status = 0, rx_status = 0;
+        if (!read_status(bench, sender, tx_status) || !read_status(bench, receiver, rx_status)) {
+          return false;
+        }
+        if ((tx_status & MH_PROBE_TX_DONE_MASK) || (rx_status & MH_PROBE_RX_DONE_MASK)) {
+          bench.fail(what + ": a done bit is set right after ARM");
+          return false;
+        }
+
+        // Send a message of another class and expect no done bit
+        size_t sample = 0;
+        if (!send_one(bench, sender, ch, other_class, sample) || !bench.run_cycles(gap)) {
+          return false;
+        }
+        if (!read_status(bench, sender, tx_status) || !read_status(bench, receiver, rx_status)) {
+          return false;
+        }
+        if ((tx_status & MH_PROBE_TX_DONE_MASK) || (rx_status & MH_PROBE_RX_DONE_MASK)) {
+          bench.fail(what + ": a message of class " + std::to_string(other_class) +
+                     " set a done bit of a probe armed for class " +
+                     std::to_string(marker_class));
+          return false;
+        }
+
+        // Send the marker
+        if (!send_one(bench, sender, ch, marker_class, sample)) return false;
+        const LatencySample &seen = bench.latencies[sample];
+
+        // Wait for both done bits, which may lag their events by 8 link cycles
+        bool done = false;
+        for (int poll = 0; poll < 20 && !done; poll++) {
+          if (!read_status(bench, sender, tx_status) ||
+              !read_status(bench, receiver, rx_status)) {
+            return false;
+          }
+          done = (tx_status & MH_PROBE_TX_DONE_MASK) && (rx_status & MH_PROBE_RX_DONE_MASK);
+        }
+        if (!done) {
+          bench.fail(what + ": done bits never rose (PROBE_STATUS " + std::to_string(tx_status) +
+                     " on the sender, " + std::to_string(rx_status) + " on the receiver)");
+          return false;
+        }
+
+        // Read the halves and compare their sum with the harness latency
+        uint32_t half_tx = 0, half_rx = 0;
+        if (!read_reg(bench, sender, MH_REG_PROBE_TX, half_tx) ||
+            !read_reg(bench, receiver, MH_REG_PROBE_RX, half_rx)) {
+          return false;
+        }
+        half_tx &= MH_PROBE_TIME_MASK;
+        half_rx &= MH_PROBE_TIME_MASK;
+        Rat sum(int64_t(half_tx) + int64_t(half_rx), MH_PROBE_FRAC_PER_CYCLE);
+        Rat low = seen.latency - Rat(60, 992);
+        printf("    PROBE_TX %s + PROBE_RX %s = %s T, harness %s T (accepted at t=%s)\n",
+               Rat(half_tx, MH_PROBE_FRAC_PER_CYCLE).str().c_str(),
+               Rat(half_rx, MH_PROBE_FRAC_PER_CYCLE).str().c_str(), sum.str().c_str(),
+               seen.latency.str().c_str(), seen.accept.str().c_str());
+        if (sum < low || seen.latency < sum) {
+          bench.fail(what + " at link cycle " + std::to_string(bench.link_cycle()) +
+                     ": probe sum " + sum.str() + " T is outside [" + low.str() + ", " +
+                     seen.latency.str() + "] for a harness latency of " + seen.latency.str() +
+                     " T");
+          return false;
+        }
+        if (worst_low < seen.latency - sum) worst_low = seen.latency - sum;
+        markers++;
+        if (!bench.run_cycles(gap)) return false;
+      }
+    }
+  }
+
+  printf("  %d markers, largest shortfall of the probe sum %s T\n", markers,
+         worst_low.str().c_str());
+  if (markers == 0) {
+    bench.fail("no marker was measured");
+    return false;
+  }
+  printf("  drain\n");
+  return bench.drain(2000);
+}
+
+}  // namespace tb
