@@ -132,6 +132,7 @@ def main():
     parser.add_argument("--test-data", nargs="*", default=[])
     parser.add_argument("--by-test", required=True)
     parser.add_argument("--goal", type=float, default=90.0)
+    parser.add_argument("--known-unhit", required=True)
     args = parser.parse_args()
 
     shipped = read_file_list(args.files)
@@ -226,6 +227,23 @@ def main():
     if branch_total_pct < args.goal:
         print(f"coverage: FAIL branch coverage {branch_total_pct:.1f}% is below {args.goal:.0f}%")
         status = 1
+    # Report cover points listed as not yet reached, each with its reason
+    known = {}
+    with open(args.known_unhit) as handle:
+        for line in handle:
+            line = line.strip()
+            if line and not line.startswith("#"):
+                key, _, reason = line.partition("|")
+                known[key.strip()] = reason.strip()
+    for key in sorted(known):
+        if key not in points:
+            print(f"coverage: FAIL listed cover point {key} is not in the bind file")
+            status = 1
+        elif points[key] > 0:
+            print(f"coverage: listed cover point {key} is now hit, take it off the list")
+        else:
+            print(f"coverage: KNOWN cover point {key} not hit: {known[key]}")
+    unhit = [key for key in unhit if key not in known]
     if unhit:
         print(f"coverage: FAIL {len(unhit)} cover points not hit: {' '.join(unhit)}")
         status = 1

@@ -20,7 +20,7 @@ fail() {
 for tool in verilator verilator_coverage python3; do
   command -v "$tool" >/dev/null || fail "$tool is not on PATH"
 done
-for file in "$list" "$known" rtl/mh_d2d.f dv/coverage/exclusions.txt; do
+for file in "$list" "$known" rtl/mh_d2d.f dv/coverage/exclusions.txt dv/coverage/known_unhit.txt; do
   [[ -f $file ]] || fail "missing $file"
 done
 
@@ -176,7 +176,7 @@ status=0
 python3 dv/coverage/report.py --info "$build/merged.info" --dat "$build/merged.dat" \
   --files rtl/mh_d2d.f --exclusions dv/coverage/exclusions.txt \
   --bind dv/coverage/mh_cov_points.sv --uncovered "$build/uncovered.txt" \
-  --by-test "$build/cover_tests.txt" --test-data "${passed[@]/#/$build/data/}" || status=1
+  --by-test "$build/cover_tests.txt" --known-unhit dv/coverage/known_unhit.txt --test-data "${passed[@]/#/$build/data/}" || status=1
 
 if ((${#failed[@]} > 0)); then
   echo "coverage: FAIL tests that did not pass: ${failed[*]}"

@@ -142,6 +142,9 @@ class WireMonitor {
   // Link resets that the test has issued allow a fresh INIT after activity
   int fresh_allowed = 0;
 
+  // Words that the testbench put on this wire itself, never sent by the design
+  uint64_t injected = 0;
+
   bool active_seen = false;
   bool bringing_up = false;
   bool fresh_bring_up = false;

@@ -300,6 +300,7 @@ void Bench::post_link() {
       valid = up;
       if (valid && w.corrupt) crc_bad_received[d]++;
       if (valid && !w.corrupt && w.nak) nak_received[d]++;
+      if (valid && w.injected) injected_received[d]++;
       phy_[d].pop_front();
     }
     t.i_phy_rx_valid = valid;
@@ -385,6 +386,20 @@ void Bench::phy_capture(int d) {
     words_corrupted[d]++;
   }
   phy_[1 - d].push_back(w);
+}
+
+// Put a word of the testbench's own ahead of the next word due at a die
+void Bench::inject_word(int die, const uint8_t bytes[mh::kFlitBytes]) {
+  PhyWord w;
+  w.due = link_edge_ + 1;
+  w.corrupt = false;
+  w.nak = false;
+  w.injected = true;
+  std::copy(bytes, bytes + mh::kFlitBytes, w.bytes);
+  phy_[die].push_front(w);
+  wire[1 - die]->injected++;
+  printf("  injecting a word to die %s at link cycle %llu\n", kDieName[die],
+         (unsigned long long)link_edge_);
 }
 
 // Pick the words to corrupt: at a rate, by index, or aimed at a chosen kind of word

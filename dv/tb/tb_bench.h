@@ -164,6 +164,7 @@ class Bench {
   void drop_link(bool down) { phy_drop_ = down; }
   void set_corrupt_rate(double rate) { cfg_.corrupt_rate = rate; }
   void aim_at_naks(int count) { cfg_.corrupt_naks += count; }
+  void inject_word(int die, const uint8_t bytes[mh::kFlitBytes]);
   int aims_left() const;
   bool apb_busy(int die) const { return apb_[die].state != 0; }
   int64_t remote_credits(int sender, int ch) const;
@@ -197,6 +198,7 @@ class Bench {
   uint64_t nak_received[kDies] = {0, 0};
   uint64_t inits_corrupted[kDies] = {0, 0};
   uint64_t wraps_corrupted[kDies] = {0, 0};
+  uint64_t injected_received[kDies] = {0, 0};
   uint64_t fabric_edges[kDies] = {0, 0};
   uint64_t ratio_loads[kDies] = {0, 0};
   bool strict_nul_seq = true;
@@ -207,6 +209,7 @@ class Bench {
     uint64_t due;
     bool corrupt;
     bool nak;
+    bool injected = false;
     uint8_t bytes[mh::kFlitBytes];
   };
   struct ApbRequest {

@@ -52,5 +52,6 @@ bool test_counters(const CaseFile &cf, const BenchConfig &cfg, Bench &bench);
 bool test_bring_up(const CaseFile &cf, const BenchConfig &cfg, Bench &bench);
 bool test_latency_table(const CaseFile &cf, const BenchConfig &base);
 bool test_probe(const CaseFile &cf, const BenchConfig &cfg, Bench &bench);
+bool test_retrain(const CaseFile &cf, const BenchConfig &cfg, Bench &bench);
 
 }  // namespace tb

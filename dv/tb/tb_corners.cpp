@@ -668,4 +668,102 @@ bool test_latency_table(const CaseFile &cf, const BenchConfig &base) {
   return ok;
 }
 
+// Retrain under traffic, by software or by a reserved format, and expect nothing lost
+bool test_retrain(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
+  std::string cause = cf.get("retrain_cause", "software");
+  bool software = cause == "software";
+  if (!software && cause != "reserved_fmt") {
+    bench.fail("unknown retrain cause " + cause);
+    return false;
+  }
+  int die = cf.get("retrain_die", "a") == "b" ? 1 : 0;
+  if (!bring_up(bench) || !apply_traffic(cf, bench)) return false;
+  if (!bench.run_cycles(uint64_t(cf.number("retrain_after", 1500)))) return false;
+
+  // Cause the retrain
+  // A NUL after the retrain names the first flit to replay, not the next new one, so the monitor
+  // takes NUL seq loosely from here on as it does after a PHY link drop.
+  bench.strict_nul_seq = false;
+  uint64_t inits[kDies] = {bench.wire[0]->init_words, bench.wire[1]->init_words};
+  uint64_t cause_cycle = bench.link_cycle();
+  if (software) {
+    uint32_t ctrl = 0;
+    if (!read_reg(bench, die, MH_REG_CTRL, ctrl)) return false;
+    cause_cycle = bench.link_cycle();
+    printf("  %s CTRL.RETRAIN written at link cycle %llu\n", die_text(die).c_str(),
+           (unsigned long long)cause_cycle);
+    if (!write_reg(bench, die, MH_REG_CTRL, ctrl | MH_CTRL_RETRAIN_MASK)) return false;
+  } else {
+    uint8_t bytes[mh::kFlitBytes] = {};
+    bytes[0] = uint8_t(5 << 3 | 5);
+    uint32_t crc = mh::flit_crc(bytes);
+    for (int b = 0; b < 4; b++) bytes[60 + b] = uint8_t(crc >> (8 * b));
+    bench.inject_word(die, bytes);
+  }
+
+  // Wait for INIT words from both dies, then for the link to come back
+  auto retraining = [&] {
+    return bench.wire[0]->init_words > inits[0] && bench.wire[1]->init_words > inits[1];
+  };
+  if (!bench.run_until(retraining, 3000, "INIT words from both dies after the retrain cause")) {
+    return false;
+  }
+  printf("  INIT words from both dies by link cycle %llu\n", (unsigned long long)bench.link_cycle());
+  auto back = [&] { return !bench.wire[0]->bringing_up && !bench.wire[1]->bringing_up; };
+  if (!bench.run_until(back, 5000, "both dies to leave bring-up")) return false;
+  printf("  link back at link cycle %llu, %llu link cycles after the cause\n",
+         (unsigned long long)bench.link_cycle(),
+         (unsigned long long)(bench.link_cycle() - cause_cycle));
+
+  // Keep traffic going, then drain
+  if (!bench.run_cycles(uint64_t(cf.number("cycles", 4000)))) return false;
+  printf("  drain\n");
+  if (!bench.drain(uint64_t(cf.number("drain", 20000))) || !credits_home(bench)) return false;
+  for (int d = 0; d < kDies; d++) {
+    for (int ch = 0; ch < mh::kChannels; ch++) {
+      const mh::ChannelModel &m = bench.model[d][ch];
+      if (m.lost() != 0 || m.delivered() != m.accepted()) {
+        bench.fail(die_text(d) + " " + kChannelName[ch] + ": " + std::to_string(m.accepted()) +
+                   " sent, " + std::to_string(m.delivered()) + " delivered, " +
+                   std::to_string(m.lost()) + " lost");
+        return false;
+      }
+    }
+  }
+
+  // Expect both dies active and the retrain counted where it was caused
+  for (int d = 0; d < kDies; d++) {
+    uint32_t status = 0;
+    if (!read_reg(bench, d, MH_REG_STATUS, status)) return false;
+    uint32_t state = (status & MH_STATUS_LINK_STATE_MASK) >> MH_STATUS_LINK_STATE_SHIFT;
+    if (!expect_value(bench, d, "STATUS.LINK_STATE", state, MH_LINK_ACTIVE)) return false;
+  }
+  uint32_t retrains = 0;
+  if (!read_counter(bench, die, MH_REG_CNT_RETRAIN, "retrains", retrains)) return false;
+  if (retrains == 0) {
+    bench.fail(die_text(die) + " counted no retrain");
+    return false;
+  }
+
+  // Expect the protocol error on the receiving die only, or on neither
+  for (int d = 0; d < kDies; d++) {
+    bool hit = !software && d == die;
+    uint32_t proto = 0, errors = 0;
+    if (!read_counter(bench, d, MH_REG_CNT_PROTO_ERR, "protocol errors", proto) ||
+        !read_reg(bench, d, MH_REG_ERR_STATUS, errors)) {
+      return false;
+    }
+    printf("  %s ERR_STATUS 0x%08x\n", die_text(d).c_str(), errors);
+    if (!expect_value(bench, d, "protocol error counter", proto, hit ? 1 : 0) ||
+        !expect_value(bench, d, "ERR_STATUS.PROTO", (errors & MH_ERR_PROTO_MASK) != 0, hit)) {
+      return false;
+    }
+    if (hit && !expect_value(bench, d, "injected words received", bench.injected_received[d],
+                             bench.wire[1 - d]->injected)) {
+      return false;
+    }
+  }
+  return registers_at_end(cf, cfg, bench);
+}
+
 }  // namespace tb
