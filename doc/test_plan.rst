@@ -154,7 +154,7 @@ Link protocol
      - ``unit_pack``
      - ``c_credit_overflow``
    * - Protocol error retrains the link
-     - no test at the top level
+     - ``top_proto_retrain_7_8``
      - ``c_proto_retrain``
    * - NAK and replay timeout in the same cycle
      - no test
@@ -193,7 +193,7 @@ Bring-up and retrain
      - no test
      - ``c_init_restart``
    * - Software retrain
-     - no test
+     - ``top_sw_retrain_7_8``
      - ``c_sw_retrain``
 
 
@@ -252,7 +252,8 @@ Resets and registers
      - none
    * - Link reset alone in mid-traffic
      - ``top_reset_link_split_7_8``, ``top_reset_link_far_full_7_8``,
-       ``top_reset_link_8_31_mid`` (known issues)
+       ``top_reset_link_far_full_1_4``, ``top_reset_link_8_31_mid``,
+       ``top_reset_link_split_1_4`` (a listed known issue)
      - ``c_link_reset_alone``
    * - Fabric reset alone in mid-traffic
      - ``top_reset_fabric_full_7_8``, ``top_reset_fabric_full_1_4``
@@ -276,8 +277,8 @@ Resets and registers
      - no test
      - ``c_err_set_and_clear``
    * - Latency probe, marker message time-stamped end to end
-     - no test in the list
-     - none yet
+     - ``unit_regs``, ``top_probe_1to1``, ``top_probe_7_8``, ``top_probe_8_31``
+     - none, checked by the tests
 
 
 Corner cases of the requirements

@@ -14,7 +14,9 @@ the clocks through scheduled lockstep crossings with no asynchronous FIFO.
  msg port  <-- mh_chan <-- rx mh_xing <-\
  axis port <-- mh_chan <-- rx mh_xing <--- mh_unpack <-- mh_retry (check) <-- mh_lctl <-- i_phy_rx_*
                mh_rseq: Bresenham transfer enables for all four crossings
+               mh_rstc: link reset applied once the fabric ports are closed
                mh_regs: APB4 registers, counters, interrupt (APB clock)
+               mh_probe: latency probe
 ```
 
 ## Features
@@ -28,14 +30,17 @@ the clocks through scheduled lockstep crossings with no asynchronous FIFO.
   timeout and replay limit, piggybacked acknowledgement.
 - Message credits per channel, returned in flit headers.
 - Bring-up with a fresh/cleaned INIT exchange, retrain on link drop, protocol
-  error, replay limit or software request.
+  error, replay limit, INIT timeout or software request.
 - Run-time ratio change per die with drain, load at a hyperperiod boundary and
-  restart.
-- APB4 registers with status, error and event counters and an interrupt, and a
-  C register header in `sw/mh_d2d_regs.h`.
+  restart. Sync errors stop the crossings at once and relock.
+- Each clock domain can be reset alone. A link reset of any length is latched
+  and applied once the fabric ports are closed.
+- APB4 registers with status, error and event counters, an interrupt and a
+  latency probe, and a C register header in `sw/mh_d2d_regs.h`.
 
-The interface is specified in `doc/interface.rst`, and the design review of
-the plan is kept in `doc/design_review.rst`.
+The interface is specified in `doc/interface.rst`. The design review of the
+plan is kept in `doc/design_review.rst`, and the test plan in
+`doc/test_plan.rst`.
 
 ## Layout
 
@@ -46,19 +51,20 @@ the plan is kept in `doc/design_review.rst`.
 | `dv/tests/` | test list, known issues and top-level test cases |
 | `dv/unit/` | unit testbenches of the sequencer with the crossing, the retry unit, the packer and the register crossing |
 | `dv/protocol/` | rumur models of the link protocol |
+| `dv/coverage/`, `dv/mutants/` | coverage flow and cover points, mutant table and runner |
 | `formal/` | SymbiYosys proofs |
-| `syn/` | elaboration checks, synthesis configuration and constraints |
+| `syn/` | elaboration checks, synthesis configuration, constraints and timing script |
 | `sw/` | the C register header |
-| `doc/` | specification and design review |
+| `doc/` | specification, design review and test plan |
 
 ## Build and test
 
-You need Verilator 5.052 or later, slang, Yosys with the slang front end, a C++
-compiler and zlib. The CI entry point `.ci/run` installs the Debian packages it
-uses and runs the test command:
+You need Verilator 5.052 or later, slang, Yosys with the slang front end,
+SymbiYosys with yices, a C++ compiler, Python 3 and zlib. The CI entry point
+`.ci/run` installs the Debian packages it uses and runs the test command:
 
 ```
-make lint elab test
+make lint elab test formal coverage mutants
 ```
 
 | Target | What it runs |
@@ -66,32 +72,77 @@ make lint elab test
 | `make lint` | Verilator `-Wall` and slang on the simulation build and the synthesis build |
 | `make elab` | Yosys elaboration, failing on any latch, combinational loop, undriven or multiply driven net |
 | `make test` | every unit and top-level test of `dv/tests/list`, ending with a line `N passed, N failed` |
-| `make model` | the rumur protocol models (outside CI) |
+| `make formal` | SymbiYosys bounded proofs of the sequencer, the reset controller and the crossings |
+| `make coverage` | line, branch and cover-point coverage over the test list |
+| `make mutants` | the 30 drawn RTL faults, each on a copy against its named test |
+| `make latency` | the worst uncontended latency for every tested ratio pair |
+| `make synth` | synthesis for ASAP7 with the OpenROAD flow and static timing at both corners (outside CI) |
+| `make model` | the rumur protocol and register-crossing models (outside CI) |
 
 Each test writes its log to `build/logs/`. A test named in
 `dv/tests/known_issues` still runs, but its failure does not fail the run.
 
 ## Measured results
 
-All figures come from `make test`, from the log of the named test case.
-
-| Target | Requirement | Measured | Test case |
+| Target | Requirement | Measured | Make target, case |
 |---|---|---|---|
-| Uncontended latency, 1/1 to 1/1, PHY delay excluded | below 8T + 2 fabric cycles | 7 T | `top_latency_1to1` |
-| Uncontended latency, 7/8 to 7/8 | below 8T + 2 fabric cycles | 7.29 to 8.71 T | `top_latency_7_8` |
-| Uncontended latency, 1/4 to 7/8 | both readings of the bound | 7.14 to 10.57 T | `top_latency_1_4` |
-| Uncontended latency, 31/32 to 8/31 | both readings of the bound | 7.16 to 11.34 T | `top_latency_31_32_8_31` |
-| Payload beats carrying data, 7/8, both channels saturated, PHY delay 8 | at least 97% over 20,000 flits | 100.00% over 22,000 flits | `top_throughput_7_8_d8` |
-| The same at PHY delay 12 | at least 97% | 100.00% | `top_throughput_7_8_d12` |
-| Goodput with 1 flit in 1,000 corrupted, 7/8 | at least 90% of error-free | 96.3% | `top_recovery_7_8` |
-| Longest channel stall, 20 ratio changes under full traffic | at most 96 link cycles | 39.9 link cycles | `top_ratio_change_20` |
+| Uncontended latency, PHY delay excluded, 36 ratio pairs of 1/1, 7/8, 1/4, 31/32, 8/31 and 1/2 | at most 8T plus 2 fabric cycles, both readings | every pair below 8T + T_fabB; worst 11.18 T at 7/8 to 8/31 (bound 11.875 T) | `make latency` |
+| Repeated uncontended messages at one ratio pair and sync phase | identical latency | identical | `make test`, `top_latency_*` |
+| Payload beats carrying data, 7/8, both channels saturated, PHY delay 8 | at least 97% over 20,000 flits | 100.00% over 22,000 flits per direction | `make test`, `top_throughput_7_8_d8` |
+| The same at PHY delay 12 | at least 97% | 100.00% | `make test`, `top_throughput_7_8_d12` |
+| Goodput with 1 flit in 1,000 corrupted, 7/8 | at least 90% of error-free | 96.9% | `make test`, `top_recovery_7_8` |
+| Longest channel stall, 20 ratio changes under full traffic | at most 96 link cycles | 39.9 link cycles | `make test`, `top_ratio_change_20` |
+| Probe sum against the true latency, every ratio | within one link cycle | within 0.060 link cycles | `make test`, `unit_regs` |
+| Probe sum at 1/1, 7/8 and 8/31, top level | within one link cycle | within 0.060 link cycles | `make test`, `top_probe_1to1`, `top_probe_7_8`, `top_probe_8_31` |
+
+The throughput figure is the share of payload slots that carry message data,
+measured on the wire after zlib's CRC check of every word.
+
+## Verification
+
+The transaction-level model in `dv/model/` was written from the specification
+without the RTL. It predicts every delivered message per channel and the
+latency bounds, and it checks every word on the wire with zlib's crc32. Every
+test starts from random initial state with assertions on.
+
+`make formal` runs bounded proofs: the sequencer with the reset controller at
+10 ratios (depth 80 link cycles, 200 at 8/31 and 31/32) and the crossings with
+the sequencer on two ratioed clocks at 1/1, 1/2, 2/3, 3/4, 1/4 and 3/5 (depth
+40 to 100 link cycles, with up to three resets, dropped sync pulses or ratio
+switches). The proofs do not cover a switch to a different ratio, wrong-phase
+sync pulses, or q above 5 in the crossing proof. The unit testbench
+`unit_rseq_xing` simulates all 245 valid ratios.
+
+`make coverage` reaches 99.6% of the RTL's lines (1,387 of 1,392) and 99.6%
+of its branches (1,380 of 1,385) over the whole test list, with the assertion
+blocks excluded, and every cover point of the test plan but the three listed
+below. `make mutants` applies 30 deliberate one-line faults drawn from the RTL
+to copies: 27 are killed by their tests, one survivor is proved equivalent by
+a miter proof (`dv/mutants/proofs/prove_m16.sh`), and two are waived with the
+reasons given in `dv/mutants/table.tsv`.
+
+`make model` checks the replay, acknowledgement, credit and bring-up protocol
+and its transmit-receive pipeline in rumur. What the models found and what
+they leave out is in `doc/interface.rst`, section Model-checked rules.
+
+## Synthesis
+
+`make synth` maps the design to ASAP7 with the replay buffer on two
+fakeram7_64x256 macros. On an earlier revision of this RTL (before the reset
+controller and the probe reached their present form) it gave 203,652 cells
+with 32,554 flip-flops, a worst setup slack of +461 ps at the slow corner at
+320 MHz, and 456 hold violations of at most 1.9 ps at the fast corner on the
+replay-RAM data pins, which is before clock-tree synthesis and hold repair.
+These are pre-placement figures without wire delay. No layout has been run.
 
 ## Known issues
 
 | Item | Reason |
 |---|---|
-| `unit_rseq_xing_first_lap` fails | A run that starts right after a reset can take a stale crossing slot from an earlier run that ended inside its first lap. |
-| `top_ratio_refuse` fails | The ratio change completes before the test's shadow-ratio write, so the refusal during a pending change is not exercised. |
-| Register crossing reset handshake | A rumur model of the APB handshake finds a case where a link-domain reset shortly after an earlier reset handshake lets a write that ended with PSLVERR be performed afterwards. |
-| Link-domain reset and the fabric ports | The transmit ports stop only after a synchronizer delay, so messages accepted in that window are lost with the transmit queue. |
-| Not yet built | The latency probe, coverage, mutation testing, the crossing proof and synthesis timing. |
+| `top_reset_link_split_1_4` fails | After a link reset of die A at 1/4, die B does not count the unfinished message head it held as lost. |
+| `top_ratio_change_replay_s2050` fails | The message port stalls 266 link cycles after a ratio change with 1/100 corruption. The stall starts over 300 link cycles after the change and may come from a lost NAK waiting for the 256-cycle replay timeout rather than from the change; this has not been separated. |
+| Register-crossing model undecided | `make model` does not decide the register crossing handshake at its six flush steps within five minutes, so that check fails. At four steps it finds the known failure. |
+| Power-up outputs | Until the first link reset has taken effect (at most floor(2q/p) + 4 link cycles), the link-domain outputs other than `o_ratio_load` come from unreset logic. |
+| Cover points not reached | Three cover points of the test plan have no test that reaches them yet (`dv/coverage/known_unhit.txt` gives each reason). |
+| Layout | `make pnr` is not written, and the design (about 204,000 cells) is past the flow's 40,000-cell limit for one run. |
+| Synthesis figures | The figures above come from an earlier revision of the RTL. |
