@@ -779,8 +779,7 @@ Each domain has its own reset, and each can be reset alone.
        first boundary after the reset ends.
    * - APB
      - An APB access in progress
-     - The register file keeps its contents. An access while the link domain
-       is in reset ends with PSLVERR.
+     - The register file keeps its contents.
 
 A link-domain reset of die X may lose the messages in X's transmit queues and
 replay buffer that die Y had not yet accepted, and Y's messages that had
@@ -815,9 +814,9 @@ Registers
 
 The APB4 slave decodes a 4 KB space of 32-bit registers. Only whole words are
 decoded, so PADDR[1:0] is ignored, and PSTRB applies to every writable field.
-PPROT is accepted and ignored. An access to an unmapped word, a write to a
-read-only register, and any access while the link domain is in reset end with
-PSLVERR and change nothing. The register file sits in the link domain and is
+PPROT is accepted and ignored. An access to an unmapped word and a write to a
+read-only register end with PSLVERR and change nothing, and so does an access
+that meets a link-domain reset, as described below. The register file sits in the link domain and is
 reached through a request and acknowledge handshake, so PREADY is low for a few
 cycles of both clocks on every access. After either side's reset, the two sides
 run a reset handshake (see Resets) before any access proceeds, and an access
@@ -1020,9 +1019,13 @@ Errors
    * - invalid ratio, or a ratio write while one is pending
      - refuse, keep the old values
      - ERR_STATUS ratio error bit
-   * - APB access to an unmapped address or while the link domain is in reset
+   * - APB access to an unmapped address, a write to a read-only register, or
+       an access that meets a link-domain reset
      - no effect
      - PSLVERR
+   * - reserved stream end code (3)
+     - taken as an end without TLAST
+     - nothing
 
 
 Simultaneous events
