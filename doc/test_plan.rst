@@ -251,9 +251,9 @@ Resets and registers
      - ``top_reset_skew``
      - none
    * - Link reset alone in mid-traffic
-     - ``top_reset_link_split_7_8``, ``top_reset_link_far_full_7_8``,
-       ``top_reset_link_far_full_1_4``, ``top_reset_link_8_31_mid``,
-       ``top_reset_link_split_1_4`` (a listed known issue)
+     - ``top_reset_link_split_7_8``, ``top_reset_link_split_1_4``,
+       ``top_reset_link_far_full_7_8``, ``top_reset_link_far_full_1_4``,
+       ``top_reset_link_8_31_mid``
      - ``c_link_reset_alone``
    * - Fabric reset alone in mid-traffic
      - ``top_reset_fabric_full_7_8``, ``top_reset_fabric_full_1_4``

@@ -164,11 +164,13 @@ bool test_reset(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
   };
   std::function<bool()> ready;
   std::string what;
-  // A split head sent D + 1 cycles before the reset was taken by the far die while the PHY
-  // link was up, and its tail is still on the PHY, which the reset empties
+  // The reset is applied at the edge after the check, and a word that the far die has
+  // registered by that edge is still accepted. A head sent D cycles before the check therefore
+  // reaches the far receive buffer, while a tail sent later is still on the PHY, which the
+  // reset empties.
   std::map<uint64_t, std::array<bool, mh::kChannels>> heads;
   std::array<bool, mh::kChannels> far_partial{};
-  uint64_t head_age = uint64_t(cfg.delay) + 1;
+  uint64_t head_age = uint64_t(cfg.delay);
   bool both_ways = cf.number("split_both", 1) != 0;
   if (when == "split") {
     what = "split messages in flight both ways, one head at the far die";
@@ -285,6 +287,10 @@ bool test_reset(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
     bench.model[far][ch].fix_loss_limit();
   }
 
+  // Note the far die's own messages left open on the wire, whose rest its clean-up drops
+  std::array<bool, mh::kChannels> far_sent_open{};
+  for (int ch = 0; ch < mh::kChannels; ch++) far_sent_open[ch] = bench.wire[far]->partial_open(ch);
+
   // Access every port in the first cycle after the reset; the bench holds the fabric ports
   if (domain != kApb) {
     first_read = bench.apb_results[die].size();
@@ -368,6 +374,23 @@ bool test_reset(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
       bench.fail(die_text(far) + " held the head of a message whose end never arrived, and did "
                  "not count it lost");
       return false;
+    }
+
+    // Expect exactly the open received head and the open sent message of each channel
+    if (when == "split") {
+      const uint32_t lost[mh::kChannels] = {lost_msg, lost_str};
+      for (int ch = 0; ch < mh::kChannels; ch++) {
+        uint32_t expected = uint32_t(far_partial[size_t(ch)]) + uint32_t(far_sent_open[size_t(ch)]);
+        printf("  %s %s: received head open %d, sent message open %d, lost %u\n",
+               die_text(far).c_str(), kChannelName[ch], int(far_partial[size_t(ch)]),
+               int(far_sent_open[size_t(ch)]), lost[ch]);
+        if (lost[ch] != expected) {
+          bench.fail(die_text(far) + " " + kChannelName[ch] + " counted " +
+                     std::to_string(lost[ch]) + " lost messages, expected " +
+                     std::to_string(expected));
+          return false;
+        }
+      }
     }
     if (bench.wire[die]->fresh_rebases == 0 || bench.wire[far]->fresh_rebases == 0) {
       bench.fail("no fresh bring-up was seen on the wire after the link reset");
