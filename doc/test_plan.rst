@@ -252,8 +252,8 @@ Resets and registers
      - none
    * - Link reset alone in mid-traffic
      - ``top_reset_link_split_7_8``, ``top_reset_link_split_1_4``,
-       ``top_reset_link_far_full_7_8``, ``top_reset_link_far_full_1_4``,
-       ``top_reset_link_8_31_mid``
+       ``top_reset_link_split_8_31``, ``top_reset_link_far_full_7_8``,
+       ``top_reset_link_far_full_1_4``, ``top_reset_link_8_31_mid``
      - ``c_link_reset_alone``
    * - Fabric reset alone in mid-traffic
      - ``top_reset_fabric_full_7_8``, ``top_reset_fabric_full_1_4``

@@ -154,14 +154,23 @@ bool test_reset(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
     return false;
   }
   block_ports(bench, stalled, true);
-  if (!bench.run_cycles(uint64_t(cf.number("reset_after", 1000)))) return false;
 
-  // Wait for the state the reset must meet, keeping the wire position of each message
+  // Keep the wire position of each message from here on
   std::map<uint64_t, std::array<size_t, mh::kChannels>> wired;
   auto note = [&] {
     std::array<size_t, mh::kChannels> &at = wired[bench.link_cycle()];
     for (int ch = 0; ch < mh::kChannels; ch++) at[ch] = bench.model[die][ch].wired_index();
   };
+  uint64_t traffic_end = bench.link_cycle() + uint64_t(cf.number("reset_after", 1000));
+  auto traffic_done = [&] {
+    note();
+    return bench.link_cycle() >= traffic_end;
+  };
+  if (!bench.run_until(traffic_done, traffic_end - bench.link_cycle() + 1, "the traffic")) {
+    return false;
+  }
+
+  // Wait for the state the reset must meet
   std::function<bool()> ready;
   std::string what;
   // The reset is applied at the edge after the check, and a word that the far die has
@@ -246,9 +255,23 @@ bool test_reset(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
                              ? start - uint64_t(cfg.delay) - kPhyToBuffer
                              : 0;
       auto it = wired.upper_bound(sent_by);
-      size_t keep = it == wired.begin() ? 0 : std::prev(it)->second[size_t(ch)];
+      if (it == wired.begin()) {
+        bench.fail("no wire position was noted early enough to tell which messages must be kept");
+        return false;
+      }
+      size_t keep = std::prev(it)->second[size_t(ch)];
+      // The reset may lose the flits still on the wire or in the replay buffer, the transmit
+      // queue and crossing, and what the port accepts until the link logic enters reset
+      const FabricClock &clock = bench.fabric[die];
+      size_t entry_edges = size_t(2 * clock.q / clock.p + 4);
+      size_t late_accepts = (entry_edges * size_t(clock.p) + size_t(clock.q) - 1) /
+                                size_t(clock.q) + 1;
+      size_t unaccepted = out.wired_index() - keep;
+      printf("  %s %s: %zu messages kept, %zu more on the wire, up to %zu accepted before the "
+             "link logic enters reset\n",
+             die_text(die).c_str(), kChannelName[ch], keep, unaccepted, late_accepts);
       // A transfer accepted during the reset is a violation of its own, and may be lost
-      out.open_loss(event, keep, kTxqMessages + kXingSlots, false);
+      out.open_loss(event, keep, unaccepted + kTxqMessages + kXingSlots + late_accepts, false);
       in.open_loss(event, in.delivered_index(), kRxCredits + kXingSlots, false);
     } else if (domain == kFabric) {
       out.open_loss(event, out.delivered_index(), kXingSlots);
