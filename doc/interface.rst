@@ -752,6 +752,30 @@ crossings there. The hold is then released and the pending register clears.
 The link keeps running throughout, and the receive buffers absorb what arrives.
 A change stalls a channel for at most 96 link cycles.
 
+The stall of a change is measured on each fabric port of the changing die as a
+gap between two transfers, less one fabric period at the slower of the two
+ratios. Every gap that ends after apply is written and begins before the
+port's first transfer after the restart counts, and so does every later gap,
+except for the recovery stalls below.
+
+A replay recovery can hold the same ports idle. It starts when a word is
+corrupted on the link and ends when the receiver accepts the flit that the
+word carried (for a NUL or a duplicate, the first flit not yet accepted). Only
+the replay timeout can end a recovery when the receiver sent a NAK for it and
+every such NAK was corrupted too, or when the corrupted word is a replay of the
+flit that the receiver's last NAK asked for, because a side sends one NAK per
+episode. A change can neither cause nor shorten such a recovery, so:
+
+- a gap that began before the restart, with such a recovery open at the
+  restart, counts against the change up to the restart only, and the rest of
+  it is a recovery stall,
+- a gap that begins after the port's first transfer following the restart,
+  while such a recovery is open, is a recovery stall.
+
+A recovery stall is reported with the words that caused it, and the 96 link
+cycles do not apply to it. The change itself still ends at the restart, so
+RATIO_PEND is clear and XING_RUN is set while the recovery goes on.
+
 
 Resets
 ------

@@ -294,7 +294,6 @@ Corner cases of the requirements
    * - A ratio change on one die while the other streams and a replay is
        in flight
      - ``top_ratio_change_replay``, ``top_ratio_change_replay_s2050``
-       (known issue)
      - ``c_ratio_change_replay``
    * - A corrupted flit that carries the tail of a split message
      - ``top_corrupt_tail_nak``

@@ -138,6 +138,7 @@ class WireMonitor {
   void reset_seq();
   bool partial_open(int ch) const { return !partial_[ch].empty(); }
   int next_seq() const { return next_seq_; }
+  int ack_seen() const { return ack_seen_; }
 
   // Link resets that the test has issued allow a fresh INIT after activity
   int fresh_allowed = 0;

@@ -232,6 +232,7 @@ void Bench::pre_link() {
       fabric[d].p = p;
       fabric[d].q = q;
       ratio_loads[d]++;
+      ratio_load_cycle[d] = next_link_;
       printf("  die %s ratio load %d/%d at link cycle %llu\n", kDieName[d], p, q,
              (unsigned long long)next_link_);
     }
@@ -385,7 +386,38 @@ void Bench::phy_capture(int d) {
     } while (mh::flit_crc_ok(w.bytes));
     words_corrupted[d]++;
   }
+  follow_recoveries(d, f, w.corrupt);
   phy_[1 - d].push_back(w);
+}
+
+// Open a recovery at a corrupted word, and close one once the receiver's ack covers its flit
+void Bench::follow_recoveries(int d, const mh::Flit &f, bool corrupt) {
+  auto distance = [](int from, int to) { return (to - from + mh::kSeqMod) % mh::kSeqMod; };
+  if (f.init()) return;
+
+  // Note the receiver's NAKs, and the acks that end a recovery
+  for (Recovery &r : recoveries) {
+    if (r.sender == d || r.closed != UINT64_MAX) continue;
+    if (f.nak) r.naks.emplace_back(link_edge_, corrupt);
+    if (distance(r.base_ack, f.ack) >= distance(r.base_ack, r.seq)) r.closed = link_edge_;
+  }
+  if (f.nak) last_nak_ack_[d] = f.ack;
+  if (!corrupt) return;
+
+  // Name the flit that the receiver must accept, its next one for a NUL or a duplicate
+  Recovery r;
+  r.sender = d;
+  r.sent = link_edge_;
+  r.base_ack = wire[1 - d]->ack_seen();
+  r.nul = f.nul();
+  int ahead = distance(r.base_ack, f.seq);
+  bool outstanding = ahead >= 1 && ahead <= distance(r.base_ack, wire[d]->next_seq());
+  r.seq = outstanding ? f.seq : (r.base_ack + 1) % mh::kSeqMod;
+
+  // A lost replay of the flit that the receiver's last NAK asked for gets no second NAK
+  int nak_ack = last_nak_ack_[1 - d];
+  r.nak_spent = nak_ack >= 0 && r.base_ack == nak_ack && r.seq == (nak_ack + 1) % mh::kSeqMod;
+  recoveries.push_back(r);
 }
 
 // Put a word of the testbench's own ahead of the next word due at a die
@@ -561,6 +593,7 @@ void Bench::post_fabric(int d) {
       tp.accepted++;
       Rat gap = now_ - tp.last_accept;
       if (tp.accepted > 1 && tp.max_gap < gap) tp.max_gap = gap;
+      if (tp.accepted > 1 && tp.record_gaps) tp.gaps.emplace_back(tp.last_accept, now_);
       tp.last_accept = now_;
       last_progress = link_edge_;
     }
@@ -595,6 +628,7 @@ void Bench::post_fabric(int d) {
       rp.delivered++;
       Rat gap = now_ - rp.last_delivery;
       if (rp.delivered > 1 && rp.max_gap < gap) rp.max_gap = gap;
+      if (rp.delivered > 1 && rp.record_gaps) rp.gaps.emplace_back(rp.last_delivery, now_);
       rp.last_delivery = now_;
       last_progress = link_edge_;
     }

@@ -93,6 +93,8 @@ struct TxPort {
   bool fire = false;
   Rat last_accept;
   Rat max_gap;
+  bool record_gaps = false;
+  std::vector<std::pair<Rat, Rat>> gaps;
 };
 
 // Receive monitor state of one port
@@ -106,6 +108,20 @@ struct RxPort {
   uint64_t delivered = 0;
   Rat last_delivery;
   Rat max_gap;
+  bool record_gaps = false;
+  std::vector<std::pair<Rat, Rat>> gaps;
+};
+
+// A corrupted word and the recovery after it, until the receiver accepts the flit it names
+struct Recovery {
+  int sender = 0;
+  uint64_t sent = 0;
+  int seq = 0;
+  int base_ack = 0;
+  bool nul = false;
+  bool nak_spent = false;
+  uint64_t closed = UINT64_MAX;
+  std::vector<std::pair<uint64_t, bool>> naks;
 };
 
 // Latency of one delivered message
@@ -201,6 +217,8 @@ class Bench {
   uint64_t injected_received[kDies] = {0, 0};
   uint64_t fabric_edges[kDies] = {0, 0};
   uint64_t ratio_loads[kDies] = {0, 0};
+  uint64_t ratio_load_cycle[kDies] = {0, 0};
+  std::vector<Recovery> recoveries;
   bool strict_nul_seq = true;
   uint64_t last_progress = 0;
 
@@ -239,6 +257,7 @@ class Bench {
   bool tx_ready(int die, int ch) const;
   void phy_capture(int die);
   bool corrupt_word(int die, const mh::Flit &f, bool new_flit);
+  void follow_recoveries(int die, const mh::Flit &f, bool corrupt);
   double uniform() { return std::uniform_real_distribution<double>(0.0, 1.0)(rng); }
 
   BenchConfig cfg_;
@@ -255,6 +274,7 @@ class Bench {
   bool phy_up_ = false;
   bool phy_drop_ = false;
   uint64_t last_aimed_ = 0;
+  int last_nak_ack_[kDies] = {-1, -1};
   uint64_t phy_en_cycles_ = 0;
   uint64_t words_sent_[kDies] = {0, 0};
   bool ratio_load_pre_[kDies] = {false, false};

@@ -4,6 +4,7 @@
 #include <cstdio>
 #include <fstream>
 #include <map>
+#include <set>
 #include <sstream>
 
 #include "mh_d2d_regs.h"
@@ -563,19 +564,25 @@ bool test_ratio_change(const CaseFile &cf, const BenchConfig &cfg, Bench &bench)
   if (!bench.run_cycles(1000)) return false;
 
   Rat worst;
+  Rat worst_recovery;
+  std::set<uint64_t> timeout_recoveries[tb::kDies];
+  const char *side[2] = {"transmit", "receive"};
   for (int i = 0; i < changes; i++) {
     int p = ratios[size_t(i) % ratios.size()].first;
     int q = ratios[size_t(i) % ratios.size()].second;
     Rat old_period(bench.fabric[die].q, bench.fabric[die].p);
     uint64_t moved[2][mh::kChannels];
     for (int ch = 0; ch < mh::kChannels; ch++) {
-      bench.tx[die][ch].max_gap = Rat(0);
-      bench.rx[die][ch].max_gap = Rat(0);
+      bench.tx[die][ch].gaps.clear();
+      bench.rx[die][ch].gaps.clear();
+      bench.tx[die][ch].record_gaps = true;
+      bench.rx[die][ch].record_gaps = true;
       moved[0][ch] = bench.tx[die][ch].accepted;
       moved[1][ch] = bench.rx[die][ch].delivered;
     }
 
     // Apply the ratio and wait for the clock generator to load it
+    Rat apply_time = bench.now();
     printf("  change %d: die %s to %d/%d at link cycle %llu\n", i + 1, kDieName[die], p, q,
            (unsigned long long)bench.link_cycle());
     uint64_t loads = bench.ratio_loads[die];
@@ -589,40 +596,142 @@ bool test_ratio_change(const CaseFile &cf, const BenchConfig &cfg, Bench &bench)
                  std::to_string(q));
       return false;
     }
+    uint64_t restart = bench.ratio_load_cycle[die];
+    printf("    crossings restart at link cycle %llu\n", (unsigned long long)restart);
+
+    // Read STATUS behind the traffic, so that the reads do not move it
+    size_t status_read = bench.apb_results[die].size();
+    bench.apb_queue(die, false, MH_REG_STATUS, 0);
     if (!bench.run_cycles(uint64_t(cf.number("settle", 600)))) return false;
 
-    // Check the longest gap on the die's ports, less one fabric period
+    // Expect the change finished at the restart, whatever the link is recovering from
+    if (bench.apb_results[die].size() <= status_read) {
+      bench.fail("the STATUS read after the ratio load never ended");
+      return false;
+    }
+    const tb::ApbResult &status = bench.apb_results[die][status_read];
+    printf("    STATUS 0x%02x read by link cycle %llu\n", status.rdata,
+           (unsigned long long)status.end);
+    if (status.slverr || (status.rdata & MH_STATUS_RATIO_PEND_MASK) ||
+        !(status.rdata & MH_STATUS_XING_RUN_MASK)) {
+      bench.fail("the change was still pending or the crossings were stopped after the restart");
+      return false;
+    }
+
+    // Sort each gap on the die's ports into the change's own stall or a recovery stall
     Rat new_period(q, p);
     Rat period = old_period < new_period ? new_period : old_period;
     Rat change_worst;
     for (int ch = 0; ch < mh::kChannels; ch++) {
-      Rat gaps[2] = {bench.tx[die][ch].max_gap, bench.rx[die][ch].max_gap};
-      const char *side[2] = {"transmit", "receive"};
+      std::vector<std::pair<Rat, Rat>> gaps[2] = {bench.tx[die][ch].gaps, bench.rx[die][ch].gaps};
+      gaps[0].emplace_back(bench.tx[die][ch].last_accept, bench.now());
+      gaps[1].emplace_back(bench.rx[die][ch].last_delivery, bench.now());
+      bench.tx[die][ch].record_gaps = false;
+      bench.rx[die][ch].record_gaps = false;
       bool idle[2] = {bench.tx[die][ch].accepted == moved[0][ch],
                       bench.rx[die][ch].delivered == moved[1][ch]};
       for (int s = 0; s < 2; s++) {
+        std::string port = std::string("die ") + kDieName[die] + " " + kChannelName[ch] + " " +
+                           side[s];
         if (idle[s]) {
-          bench.fail(std::string("die ") + kDieName[die] + " " + kChannelName[ch] + " " +
-                     side[s] + " port moved nothing during the change, so no stall was measured");
+          bench.fail(port + " port moved nothing during the change, so no stall was measured");
           return false;
         }
-        Rat stall = gaps[s] - period;
-        if (worst < stall) worst = stall;
-        if (change_worst < stall) change_worst = stall;
-        if (stall_limit < stall) {
-          bench.fail(std::string("die ") + kDieName[die] + " " + kChannelName[ch] + " " + side[s] +
-                     " stalled for " + stall.str() + " link cycles in a ratio change, limit " +
-                     stall_limit.str());
-          return false;
+
+        // Find the port's first transfer after the restart
+        Rat restart_time = Rat(int64_t(restart));
+        Rat resume = bench.now();
+        for (const auto &g : gaps[s]) {
+          if (!(g.second < restart_time) && g.second < resume) resume = g.second;
+        }
+        for (const auto &g : gaps[s]) {
+          if (!(apply_time < g.second)) continue;
+          Rat stall = g.second - g.first - period;
+
+          // Past the restart, a gap may wait on a corrupted word that is not yet accepted and
+          // that no NAK can recover, because every NAK for it was corrupted too or the receiver
+          // had spent its one NAK of the episode on the same flit. Only the replay timeout ends
+          // that, and no change can cause or shorten it, so that part is a recovery stall.
+          bool before_resume = g.first < resume;
+          Rat cut = before_resume ? restart_time : g.first;
+          const tb::Recovery *open = nullptr;
+          if (cut < g.second) {
+            for (const tb::Recovery &r : bench.recoveries) {
+              bool still_open = r.closed == UINT64_MAX || cut < Rat(int64_t(r.closed));
+              if (!(Rat(int64_t(r.sent)) <= cut) || !still_open) continue;
+              bool nak_sent = false, nak_arrived = false;
+              for (const auto &n : r.naks) {
+                if (cut < Rat(int64_t(n.first))) break;
+                nak_sent = true;
+                nak_arrived = nak_arrived || !n.second;
+              }
+              if ((nak_sent || r.nak_spent) && !nak_arrived) {
+                open = &r;
+                break;
+              }
+            }
+          }
+
+          // Hold the change's own part to the limit
+          Rat own = stall;
+          if (open != nullptr) {
+            own = before_resume ? restart_time - g.first : Rat(0);
+            stall = g.second - cut;
+          }
+          if (worst < own) worst = own;
+          if (change_worst < own) change_worst = own;
+          if (stall_limit < own) {
+            bench.fail(port + " stalled for " + own.str() + " link cycles from link cycle " +
+                       g.first.str() + " in a ratio change, limit " + stall_limit.str());
+            return false;
+          }
+          if (open == nullptr || stall <= stall_limit) continue;
+
+          // Report a long recovery stall apart, with the words that caused it
+          if (worst_recovery < stall) worst_recovery = stall;
+          int receiver = 1 - open->sender;
+          timeout_recoveries[open->sender].insert(open->sent);
+          std::string naks;
+          for (const auto &n : open->naks) {
+            if (cut < Rat(int64_t(n.first))) break;
+            naks += " " + std::to_string(n.first);
+          }
+          std::string why = naks.empty()
+                                ? std::string("die ") + kDieName[receiver] +
+                                      " had already sent its NAK for this flit"
+                                : std::string("NAK from die ") + kDieName[receiver] +
+                                      " corrupted at link cycle" + naks;
+          printf("    recovery stall of %s link cycles on the %s port from link cycle %s, not "
+                 "counted against the change\n",
+                 stall.str().c_str(), port.c_str(), cut.str().c_str());
+          printf("      %s seq %d from die %s corrupted at link cycle %llu, %s, so the replay "
+                 "timeout recovered it, accepted at link cycle %llu\n",
+                 open->nul ? "NUL naming" : "flit", open->seq, kDieName[open->sender],
+                 (unsigned long long)open->sent, why.c_str(), (unsigned long long)open->closed);
         }
       }
     }
-    printf("    longest stall %s link cycles\n", change_worst.str().c_str());
+    printf("    longest stall of the change %s link cycles\n", change_worst.str().c_str());
   }
-  printf("  %d changes, longest stall %s link cycles\n", changes, worst.str().c_str());
+  printf("  %d changes, longest stall %s link cycles, longest recovery stall %s link cycles\n",
+         changes, worst.str().c_str(), worst_recovery.str().c_str());
 
   printf("  drain\n");
   if (!bench.drain(uint64_t(cf.number("drain", 20000)))) return false;
+
+  // Expect a replay timeout for every recovery stall, read only now so as not to move the traffic
+  for (int d = 0; d < tb::kDies; d++) {
+    if (timeout_recoveries[d].empty()) continue;
+    uint32_t timeouts = 0;
+    if (!tb::read_reg(bench, d, MH_REG_CNT_TIMEOUT, timeouts)) return false;
+    printf("  die %s replay timeouts %u, recoveries behind the recovery stalls %zu\n", kDieName[d],
+           timeouts, timeout_recoveries[d].size());
+    if (timeouts < timeout_recoveries[d].size()) {
+      bench.fail(std::string("die ") + kDieName[d] + " counted fewer replay timeouts than the "
+                 "recovery stalls put down to them");
+      return false;
+    }
+  }
   if (cf.number("check_credits", 0) != 0) {
     if (!bench.run_cycles(300)) return false;
     for (int d = 0; d < tb::kDies; d++) {
