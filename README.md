@@ -139,8 +139,7 @@ These are pre-placement figures without wire delay. No layout has been run.
 
 | Item | Reason |
 |---|---|
-| `top_reset_link_split_1_4` fails | After a link reset of die A at 1/4, die B does not count the unfinished message head it held as lost. |
-| `top_ratio_change_replay_s2050` fails | The message port stalls 266 link cycles after a ratio change with 1/100 corruption. The stall starts over 300 link cycles after the change and may come from a lost NAK waiting for the 256-cycle replay timeout rather than from the change; this has not been separated. |
+| Recovery stalls | A flit whose NAK is corrupted too waits for the replay timeout, which stalled the ports of die B for up to 281 link cycles in `top_ratio_change_replay_s2050` (`make test`). No figure of the specification bounds such a stall. The ratio-change tests report it apart from the change's own stall, as the Ratio change section of the specification describes. |
 | Register-crossing model undecided | `make model` does not decide the register crossing handshake at its six flush steps within five minutes, so that check fails. At four steps it finds the known failure. |
 | Power-up outputs | Until the first link reset has taken effect (at most floor(2q/p) + 4 link cycles), the link-domain outputs other than `o_ratio_load` come from unreset logic. |
 | Cover points not reached | Three cover points of the test plan have no test that reaches them yet (`dv/coverage/known_unhit.txt` gives each reason). |
