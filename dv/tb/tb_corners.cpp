@@ -156,6 +156,32 @@ bool test_reset(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
   block_ports(bench, stalled, true);
   if (!bench.run_cycles(uint64_t(cf.number("reset_after", 1000)))) return false;
 
+  // Leave an odd or even number of launched accesses on the die before the reset
+  if (cf.has("reset_accesses")) {
+    std::string parity = cf.get("reset_accesses");
+    if (parity != "odd" && parity != "even") {
+      bench.fail("reset_accesses must be odd or even");
+      return false;
+    }
+    auto launched = [&] {
+      size_t count = 0;
+      for (const ApbResult &r : bench.apb_results[die]) count += r.aborted ? 0 : 1;
+      return count;
+    };
+    if ((launched() % 2 == 1) != (parity == "odd")) {
+      uint32_t id = 0;
+      if (!read_reg(bench, die, MH_REG_ID, id)) return false;
+    }
+    for (const ApbResult &r : bench.apb_results[die]) {
+      if (r.aborted || r.slverr) {
+        bench.fail("an access before the reset ended early, so the access count is not known");
+        return false;
+      }
+    }
+    printf("  %s %zu accesses before the reset (%s)\n", die_text(die).c_str(), launched(),
+           parity.c_str());
+  }
+
   // Wait for the state the reset must meet, keeping the wire position of each message
   std::map<uint64_t, std::array<size_t, mh::kChannels>> wired;
   auto note = [&] {

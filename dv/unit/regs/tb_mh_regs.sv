@@ -724,30 +724,43 @@ module tb_mh_regs;
     write_ok(PROBE_CTRL, 32'h0);
   endtask
 
-  // Leave both toggles at 1, the case that a reset of one side alone gets wrong
-  task automatic make_toggles_odd();
+  // Leave both toggles at the given value after an odd (1) or even (0) access count
+  task automatic set_toggles(input bit odd);
     logic [31:0] data;
     access_e result;
-    if (!u_dut.u_apb.o_req_toggle) read_reg(ID, data, result);
+    if (u_dut.u_apb.o_req_toggle != odd) read_reg(ID, data, result);
     apb_cycles(2);
     link_cycles(8);
-    if (!u_dut.u_apb.o_req_toggle || !u_dut.u_file.o_ack_toggle) fail("toggles not both at 1");
+    if (u_dut.u_apb.o_req_toggle != odd || u_dut.u_file.o_ack_toggle != odd) begin
+      fail($sformatf("toggles not both at %0d", odd));
+    end
   endtask
 
-  // A link-domain reset alone, after an odd number of accesses
-  task automatic check_link_reset(input int length);
+  task automatic make_toggles_odd();
+    set_toggles(1'b1);
+  endtask
+
+  function automatic string parity_name(bit odd);
+    return odd ? "odd" : "even";
+  endfunction
+
+  // A link-domain reset alone, after an odd or even number of accesses
+  task automatic check_link_reset(input int length, input bit odd = 1'b1);
     logic [31:0] data;
     access_e result;
     int unsigned pulses_before;
-    $display("phase: link-domain reset of %0d cycles after an odd access count", length);
+    $display("phase: link-domain reset of %0d cycles after an %s access count", length,
+             parity_name(odd));
     write_ok(LL_CLASS, 32'h5);
     write_ok(CTRL, 32'h0000_0033);
-    make_toggles_odd();
+    set_toggles(odd);
     pulses_before = retrain_pulses;
     link_reset(0, length);
 
     // First access right after the reset ends
     read_reg(LL_CLASS, data, result);
+    $display("  first read after the reset ended %s", result.name());
+    if (result == ACCESS_ERR) fail("read in the first cycle after a link reset ended with PSLVERR");
     if (result == ACCESS_OK && data != 32'h0) fail("stale write replayed after a link reset");
     for (int attempt = 0; attempt < 200 && result != ACCESS_OK; attempt++) begin
       read_reg(LL_CLASS, data, result);
@@ -780,16 +793,17 @@ module tb_mh_regs;
     if (result != ACCESS_OK || data != 32'h0) fail("write during a link reset took effect");
   endtask
 
-  // An APB reset alone, after an odd number of accesses
-  task automatic check_apb_reset(input int length);
+  // An APB reset alone, after an odd or even number of accesses
+  task automatic check_apb_reset(input int length, input bit odd = 1'b1);
     logic [31:0] data;
     access_e result;
     int unsigned pulses_before;
-    $display("phase: APB reset of %0d cycles after an odd access count", length);
+    $display("phase: APB reset of %0d cycles after an %s access count", length,
+             parity_name(odd));
     write_ok(LL_CLASS, 32'h5);
     write_ok(REPLAY_LIMIT, 32'h21);
     write_ok(CTRL, 32'h0000_0033);
-    make_toggles_odd();
+    set_toggles(odd);
     pulses_before = retrain_pulses;
     @(negedge apb_clk);
     apb_rst_n = 1'b0;
@@ -848,6 +862,41 @@ module tb_mh_regs;
     end
     write_ok(LL_CLASS, 32'h0);
     write_ok(REPLAY_LIMIT, 32'h8);
+  endtask
+
+  // A write launched between two link-domain resets, the second one falling in the reset
+  // handshake of the first. A write that ends with PSLVERR must leave no trace.
+  task automatic check_write_between_link_resets();
+    logic [31:0] data;
+    access_e result;
+    access_e write_result;
+    int unsigned errors_seen;
+    $display("phase: write launched between two link-domain resets");
+    errors_seen = 0;
+    for (int gap = 0; gap < 60; gap++) begin
+      link_reset(0, 1);
+      fork
+        link_reset(gap, 1);
+        write_reg(LL_CLASS, 32'h3, write_result);
+      join
+      if (write_result == ACCESS_ERR) errors_seen++;
+      read_reg(LL_CLASS, data, result);
+      for (int attempt = 0; attempt < 200 && result != ACCESS_OK; attempt++) begin
+        read_reg(LL_CLASS, data, result);
+      end
+      if (result != ACCESS_OK) begin
+        fail($sformatf("no access completes after two link resets, gap %0d", gap));
+      end
+      if (write_result == ACCESS_ERR && data != 32'h0) begin
+        fail($sformatf("write that ended with PSLVERR took effect, gap %0d", gap));
+      end
+      if (data != 32'h0 && data != 32'h3) begin
+        fail($sformatf("LL_CLASS reads 0x%08x, gap %0d", data, gap));
+      end
+      link_cycles(4);
+      write_ok(LL_CLASS, 32'h0);
+    end
+    $display("  %0d of 60 writes ended with PSLVERR", errors_seen);
   endtask
 
   // Random accesses with resets of either side at random points
@@ -1078,16 +1127,24 @@ module tb_mh_regs;
     apb_half = 5000;
     check_link_reset(1);
     check_link_reset(40);
+    check_link_reset(1, 1'b0);
+    check_link_reset(40, 1'b0);
     check_access_in_link_reset();
     check_apb_reset(1);
     check_apb_reset(30);
+    check_apb_reset(1, 1'b0);
+    check_apb_reset(30, 1'b0);
     check_double_reset(1'b1);
     check_double_reset(1'b0);
+    check_write_between_link_resets();
     apb_half = 700;
     check_link_reset(1);
+    check_link_reset(1, 1'b0);
     check_apb_reset(1);
+    check_apb_reset(1, 1'b0);
     check_double_reset(1'b1);
     check_double_reset(1'b0);
+    check_write_between_link_resets();
     measure_first_access(700);
     measure_first_access(1563);
     measure_first_access(5000);
