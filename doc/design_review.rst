@@ -162,9 +162,19 @@ plan as written and is answered in the design as follows.
      - high
      - After either reset, each side flips a flush bit and waits for six
        echoes before it opens, so no toggle from before the reset is ever
-       taken as a request.
-     - ``unit_regs`` (each reset alone, double resets); rumur register
-       crossing model
+       taken as a request. A simpler scheme, in which each side holds its
+       half of the handshake while the far side's reset flag is raised and
+       acknowledged, was model-checked and rejected. A second reset of one
+       side during the first one's handshake let an acknowledge left over
+       from the first end the new handshake, so an access launched in
+       between was executed after it had ended with PSLVERR. Adding a wait
+       for a low acknowledge before the raise failed the same way after a
+       reset that cut a raise short.
+     - ``unit_regs`` (each reset alone after an odd and an even number of
+       accesses, double resets); ``top_reset_apb_odd_7_8``,
+       ``top_reset_apb_even_1_4``, ``top_reset_link_odd_7_8``,
+       ``top_reset_link_even_20_7_8``. Open: the rumur register crossing model
+       does not decide within five minutes, so ``make model`` fails.
    * - S6
      - After a sync pulse one cycle late, draining on the old phase wrote and
        read slots less than a link period apart, so messages were duplicated,

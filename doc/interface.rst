@@ -662,6 +662,20 @@ has a PHY delay of one cycle. An active side receiving an INIT marked not
 cleaned is unreachable in both models, because every drop flushes the
 channels.
 
+The register crossing has a third rumur model, run by ``make model``. It
+follows both domains edge by edge in any order, lets every synchronized bit
+that changed since the last edge be captured old or new on its own, and lets a
+reset of either side fall between any two edges. It checks that an access that
+ends without PSLVERR was executed exactly once, that no access is executed
+after it ended or out of order, that the request fields are stable when they
+are captured, and that both sides open again once resets stop. It leaves out
+read data, address decode, the register contents and the link's in-reset
+flag, runs with one reset of each side after power-on and at most three
+accesses, and tells only two access identifiers apart. At six flush steps it
+does not decide within the five-minute limit, so the crossing is not yet
+model-checked. At four flush steps it finds a stale echo that executes an
+access after it completed.
+
 
 Data path timing
 ----------------

@@ -264,6 +264,12 @@ Resets and registers
    * - Transfer offered in the first fabric cycle after a reset
      - no test in the list
      - ``c_msg_valid_after_fab_reset``
+   * - APB or link reset alone after an odd and after an even number of
+       accesses, with an APB read in the first cycle after the reset
+     - ``top_reset_apb_odd_7_8``, ``top_reset_apb_even_1_4``,
+       ``top_reset_link_odd_7_8``, ``top_reset_link_even_20_7_8``,
+       ``top_reset_link_even_7_8`` (a listed known issue); ``unit_regs``
+     - none
    * - APB access in the first cycle after an APB reset
      - no test in the list
      - ``c_apb_access_after_apb_reset``
