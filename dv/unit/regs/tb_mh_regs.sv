@@ -612,6 +612,87 @@ module tb_mh_regs;
     expect_read(ERR_STATUS, 32'h0, '1);
   endtask
 
+  // Drive the event input behind one ERR_STATUS bit
+  task automatic set_error_event(input int unsigned index, input bit level);
+    case (index)
+      0: evt_crc_err = level;
+      1: evt_proto_err = {1'b0, level};
+      2: evt_sync_err = level;
+      default: evt_replay_limit = level;
+    endcase
+  endtask
+
+  // Pulse an error event in the link cycle that executes the next write to ERR_STATUS or
+  // IRQ_STATUS. The cycle is taken from the register file's write strobe, because the APB
+  // crossing gives no fixed delay from the bus.
+  task automatic pulse_at_write(input int unsigned index, input bit irq_register);
+    int unsigned waited;
+    waited = 0;
+    forever begin
+      @(negedge lnk_clk);
+      if (u_dut.u_file.wr &&
+          (irq_register ? u_dut.u_file.sel_irq_status : u_dut.u_file.sel_err_status)) begin
+        break;
+      end
+      waited++;
+      if (waited > ACCESS_LIMIT) begin
+        fail("no write to the status register reached the link domain");
+        return;
+      end
+    end
+    set_error_event(index, 1'b1);
+    @(negedge lnk_clk);
+    set_error_event(index, 1'b0);
+  endtask
+
+  // Write-one-to-clear in the cycle of a new event of the same bit, which must stay set
+  task automatic check_set_and_clear();
+    logic [31:0] mask;
+    $display("phase: status bit set and cleared in one cycle");
+    write_ok(ERR_STATUS, '1);
+    write_ok(IRQ_STATUS, '1);
+    for (int unsigned index = 0; index < 4; index++) begin
+      mask = 32'(1) << index;
+
+      // Set the bit and clear it alone
+      @(negedge lnk_clk);
+      set_error_event(index, 1'b1);
+      @(negedge lnk_clk);
+      set_error_event(index, 1'b0);
+      expect_read(ERR_STATUS, mask, '1);
+      write_ok(ERR_STATUS, mask);
+      expect_read(ERR_STATUS, 32'h0, '1);
+
+      // Set it again, then clear it in the cycle of a new event
+      @(negedge lnk_clk);
+      set_error_event(index, 1'b1);
+      @(negedge lnk_clk);
+      set_error_event(index, 1'b0);
+      fork
+        write_ok(ERR_STATUS, mask);
+        pulse_at_write(index, 1'b0);
+      join
+      $display("  ERR_STATUS bit %0d written to clear in the cycle of its event", index);
+      expect_read(ERR_STATUS, mask, '1);
+      write_ok(ERR_STATUS, mask);
+      expect_read(ERR_STATUS, 32'h0, '1);
+    end
+
+    // The same rule on the interrupt status
+    write_ok(IRQ_STATUS, '1);
+    expect_read(IRQ_STATUS, 32'h0, 32'h1);
+    fork
+      write_ok(IRQ_STATUS, 32'h1);
+      pulse_at_write(0, 1'b1);
+    join
+    $display("  IRQ_STATUS ERR written to clear in the cycle of a CRC error");
+    expect_read(IRQ_STATUS, 32'h1, 32'h1);
+    write_ok(ERR_STATUS, '1);
+    write_ok(IRQ_STATUS, '1);
+    expect_read(ERR_STATUS, 32'h0, '1);
+    expect_read(IRQ_STATUS, 32'h0, 32'h1);
+  endtask
+
   // Interrupt status, enable and level
   task automatic check_irq();
     $display("phase: interrupts");
@@ -1071,6 +1152,7 @@ module tb_mh_regs;
     check_status();
     check_counters();
     check_irq();
+    check_set_and_clear();
     check_probe();
     check_ratio_busy();
     apb_half = 1000;
