@@ -101,6 +101,8 @@ struct Config {
   long min_timeout_checks = 0;
   long min_skips = 0;
   bool error_free = false;
+  // NAKs aimed at the cycle in which the replay timeout expires
+  long nak_timeout_episodes = 0;
 };
 
 enum class LinkState { kDown, kInit, kCleaning, kCleaned, kActive };
@@ -141,6 +143,7 @@ struct Side {
   long replays_unacked = 0;  // replays since the last ack progress
   bool req_taken = false;
   int first_replay = -1;  // seq that must open the replay after a bring-up
+  int nak_replay_from = -1;  // seq that must open the replay after a NAK, when checked
   long skips = 0;
 
   // Expectations for the coming edge
@@ -202,6 +205,7 @@ class Bench {
   }
 
   int run();
+  int run_nak_timeout();
 
  private:
   void fail(int s, const char* what, long detail = 0) {
@@ -223,6 +227,8 @@ class Bench {
   void cycle(bool traffic, bool errors);
   bool drained() const;
   bool goal(const char* what, long value, long target);
+  bool wait_drained();
+  bool nak_episode(long& waited);
 
   Config cfg_;
   std::mt19937_64 rng_;
@@ -236,6 +242,12 @@ class Bench {
   long timeout_checks_ = 0;
   long forged_ = 0;
   bool link_drop_ = false;
+  bool aim_[2] = {false, false};  // corrupt the next sequenced word from this side
+  int aimed_seq_ = -1;
+  long nak_cycle_ = -1;
+  long nak_waited_ = -1;
+  long coincidences_ = 0;
+  bool check_nak_start_ = false;
 };
 
 // Build a random body with an id in beat 0
@@ -320,6 +332,11 @@ Word Bench::receive_word(int s, bool& valid) {
     if ((seq >= 62 || seq <= 1) && uniform(rng_) < 0.25) corrupt = true;
   }
   if (burst_start_ >= 0 && cfg_.burst_dir == from) corrupt = true;
+  if (aim_[from] && is_seqd(hdr)) {
+    corrupt = true;
+    aim_[from] = false;
+    aimed_seq_ = seq_of(hdr);
+  }
 
   // Replace a word with a forged one that has a good CRC
   Side& me = side_[s];
@@ -424,6 +441,13 @@ void Bench::check_receive(int s, const Word& rx, bool rx_valid) {
   const bool ack_ok = mod64(ack - side.acked) <= outstanding;
   const bool ack_apply = check && ack_ok && !req && !clean;
   const bool nak = ack_apply && nak_of(hdr);
+  if (nak && active) {
+    const long limit = cfg_.timeout == 0 ? kDefaultTimeout : cfg_.timeout;
+    nak_cycle_ = cycle_;
+    nak_waited_ = cycle_ - side.timer_base - 1;
+    if (outstanding != 0 && nak_waited_ >= limit) ++coincidences_;
+    if (check_nak_start_) side.nak_replay_from = mod64(ack + 1);
+  }
   const bool req_ok = mod64(side.req_seq - 1 - side.acked) <= outstanding;
   side.expect_crc_err = rx_valid && !crc_ok;
   side.expect_nak_rcvd = nak;
@@ -614,6 +638,10 @@ void Bench::check_transmit(int s) {
         if (!recent || !side.copy_valid[seq] || !same_body(word, side.copy[seq])) {
           fail(s, "replayed flit differs from the flit first sent", seq);
         }
+        if (side.nak_replay_from >= 0) {
+          if (seq != side.nak_replay_from) fail(s, "replay after a NAK does not start at its ack + 1", seq);
+          side.nak_replay_from = -1;
+        }
         if (seq == 0 && side.last_replayed && side.last_replayed_seq == 63) ++side.wrap_replays;
         if (side.last_replayed && seq != mod64(side.last_replayed_seq + 1)) ++side.skips;
         side.last_replayed_seq = seq;
@@ -631,6 +659,9 @@ void Bench::check_transmit(int s) {
   if (side.expect_replay && !dut.o_evt_replay) fail(s, "no o_evt_replay after a NAK or request");
   if (dut.o_evt_lost_flits != side.expect_lost) fail(s, "o_evt_lost_flits differs", side.expect_lost);
   if (dut.o_evt_timeout && !dut.o_evt_replay) fail(s, "timeout without a replay");
+  if (dut.o_evt_timeout && dut.o_evt_nak_rcvd) {
+    fail(s, "replay timeout counted for a replay that a NAK of the same cycle started");
+  }
 
   side.crc_errors += dut.o_evt_crc_err;
   side.naks_sent += dut.o_evt_nak_sent;
@@ -823,6 +854,80 @@ int Bench::run() {
   return 0;
 }
 
+// Run idle cycles until both sides are active with nothing outstanding
+bool Bench::wait_drained() {
+  long waited = 0;
+  while (!drained() && waited < kDrainLimit) {
+    cycle(false, false);
+    ++waited;
+  }
+  if (!drained()) fail(0, "link did not drain", waited);
+  return drained();
+}
+
+// Send one flit from side A, corrupt it on the way, and wait for the NAK replay to finish
+bool Bench::nak_episode(long& waited) {
+  Side& a = side_[0];
+  const long replays = a.replays;
+  const long timeouts = a.timeouts;
+  const long naks = a.naks_rcvd;
+  make_body(a);
+  a.body_valid = true;
+  aim_[0] = true;
+  nak_cycle_ = -1;
+  if (!wait_drained()) return false;
+  if (nak_cycle_ < 0) {
+    fail(0, "no NAK reached side A");
+    return false;
+  }
+  waited = nak_waited_;
+  std::printf("tb_retry: cycle %ld, NAK for seq %d after %ld cycles, timeout %d, replays %ld, "
+              "timeouts %ld\n",
+              nak_cycle_, aimed_seq_, waited, cfg_.timeout, a.replays - replays,
+              a.timeouts - timeouts);
+
+  // One replay, counted as a NAK replay
+  if (a.naks_rcvd - naks != 1) fail(0, "NAKs received in the episode", a.naks_rcvd - naks);
+  if (a.replays - replays != 1) fail(0, "replays started in the episode", a.replays - replays);
+  if (a.timeouts != timeouts) fail(0, "timeouts counted in the episode", a.timeouts - timeouts);
+  if (a.nak_replay_from >= 0) fail(0, "no replayed flit after the NAK", a.nak_replay_from);
+  return true;
+}
+
+// Aim NAKs at the cycle in which the replay timeout of their flit expires
+int Bench::run_nak_timeout() {
+  std::printf("tb_retry: case %s, delay %d, %ld episodes\n", cfg_.name.c_str(), cfg_.delay,
+              cfg_.nak_timeout_episodes);
+  cfg_.load[0] = cfg_.load[1] = 0.0;
+  for (int s = 0; s < 2; ++s) start_reset(s);
+  wait_drained();
+  check_nak_start_ = true;
+
+  // Measure the NAK round trip with a timeout far beyond it
+  long waited = 0;
+  bool running = errors_ == 0 && nak_episode(waited);
+  if (running && coincidences_ != 0) fail(0, "NAK met the timeout while measuring", waited);
+
+  // Set the timeout to the round trip, so that every NAK arrives as the timer expires
+  cfg_.timeout = static_cast<int>(waited);
+  for (long n = 0; n < cfg_.nak_timeout_episodes && running; ++n) {
+    long again = 0;
+    running = nak_episode(again);
+    if (running && again != waited) fail(0, "NAK round trip changed", again);
+  }
+
+  std::printf("tb_retry: %ld NAKs met the replay timeout in %ld episodes\n", coincidences_,
+              cfg_.nak_timeout_episodes);
+  goal("NAKs in the cycle of the replay timeout", coincidences_, cfg_.nak_timeout_episodes);
+  for (auto& side : side_) side.dut->final();
+  if (errors_ != 0) {
+    std::printf("FAIL tb_retry %s: %ld errors\n", cfg_.name.c_str(), errors_);
+    return 1;
+  }
+  std::printf("PASS tb_retry %s\n", cfg_.name.c_str());
+  return 0;
+}
+
 bool make_config(const std::string& name, Config& cfg) {
   cfg.name = name;
   if (name == "clean") {
@@ -912,6 +1017,11 @@ bool make_config(const std::string& name, Config& cfg) {
     cfg.corrupt[0] = cfg.corrupt[1] = 0.002;
     cfg.reset_every = 5000;
     cfg.min_cleans = 14;
+  } else if (name == "naktimeout") {
+    cfg.delay = 6;
+    cfg.cycles = 0;
+    cfg.timeout = 1000;
+    cfg.nak_timeout_episodes = 20;
   } else if (name == "forge") {
     cfg.delay = 4;
     cfg.cycles = 30000;
@@ -940,5 +1050,5 @@ int main(int argc, char** argv) {
     return 2;
   }
   Bench bench(cfg, context.get());
-  return bench.run();
+  return cfg.nak_timeout_episodes > 0 ? bench.run_nak_timeout() : bench.run();
 }
