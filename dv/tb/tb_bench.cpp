@@ -279,9 +279,32 @@ void Bench::post_link() {
   phy_en_cycles_ = enabled ? phy_en_cycles_ + 1 : 0;
   bool up = phy_en_cycles_ > uint64_t(cfg_.link_settle) && !phy_drop_;
   if (phy_up_ && !up) {
-    for (int d = 0; d < kDies; d++) phy_[d].clear();
+    phy_down_at_ = link_edge_;
+    for (int d = 0; d < kDies; d++) {
+      if (!cfg_.phy_hold) phy_[d].clear();
+      for (PhyWord &w : phy_[d]) w.held = true;
+    }
+  }
+
+  // Resume a held pipeline where it stopped, so the old words arrive first
+  if (!phy_up_ && up && cfg_.phy_hold) {
+    for (int d = 0; d < kDies; d++) {
+      if (!phy_[d].empty()) {
+        printf("  PHY link up at link cycle %llu with %zu held words for die %s\n",
+               (unsigned long long)link_edge_, phy_[d].size(), kDieName[d]);
+      }
+      for (PhyWord &w : phy_[d]) w.due += link_edge_ - phy_down_at_;
+    }
   }
   phy_up_ = up;
+
+  // Count link-enable falls, which every retrain but an INIT restart has
+  for (int d = 0; d < kDies; d++) {
+    bool en = !in_reset_[d] && dut_[d]->o_phy_link_en;
+    if (link_en_pre_[d] && !en && !in_reset_[d]) link_en_falls[d]++;
+    if (!en) link_en_steady_[d] = false;
+    link_en_pre_[d] = en;
+  }
 
   // Take the words registered at this edge onto the wire
   for (int d = 0; d < kDies; d++) phy_capture(d);
@@ -290,7 +313,8 @@ void Bench::post_link() {
   for (int d = 0; d < kDies; d++) {
     Vmh_d2d &t = *dut_[d];
     bool valid = false;
-    if (!phy_[d].empty() && phy_[d].front().due <= link_edge_) {
+    bool hold = cfg_.phy_hold && !up;
+    if (!hold && !phy_[d].empty() && phy_[d].front().due <= link_edge_) {
       const PhyWord &w = phy_[d].front();
       for (int k = 0; k < 16; k++) {
         const uint8_t *b = &w.bytes[4 * k];
@@ -299,8 +323,12 @@ void Bench::post_link() {
       }
       valid = up;
       if (valid && w.corrupt) crc_bad_received[d]++;
-      if (valid && !w.corrupt && w.nak) nak_received[d]++;
+      if (valid && !w.corrupt && w.nak) {
+        nak_received[d]++;
+        nak_cycle[d] = link_edge_;
+      }
       if (valid && w.injected) injected_received[d]++;
+      if (valid && w.held) held_received[d]++;
       phy_[d].pop_front();
     }
     t.i_phy_rx_valid = valid;
@@ -369,6 +397,15 @@ void Bench::phy_capture(int d) {
     return;
   }
   bool new_flit = wire[d]->new_flits > new_before;
+
+  // Note an INIT that follows active words while the link enable stayed high
+  if (f.init() && !last_word_init_[d] && link_en_steady_[d]) {
+    init_restarts[d]++;
+    printf("  die %s restarts bring-up at link cycle %llu without dropping its link enable\n",
+           kDieName[d], (unsigned long long)link_edge_);
+  }
+  last_word_init_[d] = f.init();
+  if (!f.init()) link_en_steady_[d] = true;
   if (!phy_up_) return;
 
   // Corrupt the word when the case asks for it, and never let it pass the CRC
@@ -407,6 +444,15 @@ bool Bench::corrupt_word(int d, const mh::Flit &f, bool new_flit) {
   if (cfg_.corrupt_rate > 0.0 && uniform() < cfg_.corrupt_rate) return true;
   const std::vector<uint64_t> &chosen = cfg_.corrupt_words[d];
   if (std::find(chosen.begin(), chosen.end(), words_sent_[d]) != chosen.end()) return true;
+
+  // Aim at the next new flit
+  if (new_flit && aim_new_[d] > 0) {
+    aim_new_[d]--;
+    aimed_cycle[d] = link_edge_;
+    printf("  corrupting seq %d from die %s at link cycle %llu\n", f.seq, kDieName[d],
+           (unsigned long long)link_edge_);
+    return true;
+  }
 
   // Aim at INIT words during bring-up
   if (f.init() && cfg_.corrupt_inits[d] > 0) {
@@ -804,7 +850,7 @@ bool Bench::apb(int d, bool write, uint32_t addr, uint32_t wdata, uint32_t *rdat
 
 int Bench::aims_left() const {
   return cfg_.corrupt_split_tails + cfg_.corrupt_naks + cfg_.corrupt_inits[0] +
-         cfg_.corrupt_inits[1] + cfg_.corrupt_wraps;
+         cfg_.corrupt_inits[1] + cfg_.corrupt_wraps + aim_new_[0] + aim_new_[1];
 }
 
 // Credits a sender holds as the wire shows them: returned to it less messages it started

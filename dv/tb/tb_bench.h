@@ -135,6 +135,7 @@ struct BenchConfig {
   int corrupt_naks = 0;
   int corrupt_inits[kDies] = {0, 0};
   int corrupt_wraps = 0;
+  bool phy_hold = false;
   uint64_t watchdog = 4000;
 };
 
@@ -164,8 +165,10 @@ class Bench {
   void drop_link(bool down) { phy_drop_ = down; }
   void set_corrupt_rate(double rate) { cfg_.corrupt_rate = rate; }
   void aim_at_naks(int count) { cfg_.corrupt_naks += count; }
+  void aim_at_new_flit(int die) { aim_new_[die]++; }
   void inject_word(int die, const uint8_t bytes[mh::kFlitBytes]);
   int aims_left() const;
+  bool phy_link_en(int die) const { return dut_[die]->o_phy_link_en; }
   bool apb_busy(int die) const { return apb_[die].state != 0; }
   int64_t remote_credits(int sender, int ch) const;
 
@@ -199,6 +202,11 @@ class Bench {
   uint64_t inits_corrupted[kDies] = {0, 0};
   uint64_t wraps_corrupted[kDies] = {0, 0};
   uint64_t injected_received[kDies] = {0, 0};
+  uint64_t held_received[kDies] = {0, 0};
+  uint64_t aimed_cycle[kDies] = {0, 0};
+  uint64_t nak_cycle[kDies] = {0, 0};
+  uint64_t link_en_falls[kDies] = {0, 0};
+  uint64_t init_restarts[kDies] = {0, 0};
   uint64_t fabric_edges[kDies] = {0, 0};
   uint64_t ratio_loads[kDies] = {0, 0};
   bool strict_nul_seq = true;
@@ -210,6 +218,7 @@ class Bench {
     bool corrupt;
     bool nak;
     bool injected = false;
+    bool held = false;
     uint8_t bytes[mh::kFlitBytes];
   };
   struct ApbRequest {
@@ -254,6 +263,11 @@ class Bench {
   std::string error_;
   bool phy_up_ = false;
   bool phy_drop_ = false;
+  uint64_t phy_down_at_ = 0;
+  int aim_new_[kDies] = {0, 0};
+  bool link_en_pre_[kDies] = {false, false};
+  bool link_en_steady_[kDies] = {false, false};
+  bool last_word_init_[kDies] = {true, true};
   uint64_t last_aimed_ = 0;
   uint64_t phy_en_cycles_ = 0;
   uint64_t words_sent_[kDies] = {0, 0};

@@ -53,5 +53,7 @@ bool test_bring_up(const CaseFile &cf, const BenchConfig &cfg, Bench &bench);
 bool test_latency_table(const CaseFile &cf, const BenchConfig &base);
 bool test_probe(const CaseFile &cf, const BenchConfig &cfg, Bench &bench);
 bool test_retrain(const CaseFile &cf, const BenchConfig &cfg, Bench &bench);
+bool test_held_words(const CaseFile &cf, const BenchConfig &cfg, Bench &bench);
+bool test_nak_timeout(const CaseFile &cf, const BenchConfig &cfg, Bench &bench);
 
 }  // namespace tb

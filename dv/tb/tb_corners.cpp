@@ -766,4 +766,201 @@ bool test_retrain(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
   return registers_at_end(cf, cfg, bench);
 }
 
+// PHY link dropped during bring-up with its words in flight held and delivered after it returns
+bool test_held_words(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
+  if (!cfg.phy_hold) {
+    bench.fail("the case needs phy_hold = 1");
+    return false;
+  }
+  if (!apply_traffic(cf, bench)) return false;
+
+  // Drop the link as soon as one side is active and the other still sends INIT
+  auto half = [&] { return bench.wire[0]->active_seen != bench.wire[1]->active_seen; };
+  printf("  waiting for one side to go active\n");
+  if (!bench.run_until(half, 5000, "one side active and the other not")) return false;
+  int active = bench.wire[0]->active_seen ? 0 : 1;
+  uint64_t down = uint64_t(cf.number("drop_length", 100));
+  printf("  %s active at link cycle %llu, PHY link down for %llu link cycles\n",
+         die_text(active).c_str(), (unsigned long long)bench.link_cycle(),
+         (unsigned long long)down);
+  bench.strict_nul_seq = false;
+  bench.drop_link(true);
+  if (!bench.run_cycles(down)) return false;
+  bench.drop_link(false);
+
+  // Wait for both dies to come back, then keep the traffic going
+  uint64_t inits[kDies] = {bench.wire[0]->init_words, bench.wire[1]->init_words};
+  auto retraining = [&] {
+    return bench.wire[0]->init_words > inits[0] && bench.wire[1]->init_words > inits[1];
+  };
+  if (!bench.run_until(retraining, 3000, "INIT words from both dies after the drop")) return false;
+  auto back = [&] {
+    return bench.wire[0]->active_seen && bench.wire[1]->active_seen &&
+           !bench.wire[0]->bringing_up && !bench.wire[1]->bringing_up;
+  };
+  if (!bench.run_until(back, 5000, "both dies to leave bring-up")) return false;
+  printf("  link back at link cycle %llu\n", (unsigned long long)bench.link_cycle());
+  uint64_t settled[kDies] = {bench.init_restarts[0], bench.init_restarts[1]};
+  if (!bench.run_cycles(uint64_t(cf.number("cycles", 4000)))) return false;
+  printf("  drain\n");
+  if (!bench.drain(uint64_t(cf.number("drain", 20000))) || !credits_home(bench)) return false;
+  for (int d = 0; d < kDies; d++) {
+    for (int ch = 0; ch < mh::kChannels; ch++) {
+      const mh::ChannelModel &m = bench.model[d][ch];
+      if (m.lost() != 0 || m.delivered() != m.accepted()) {
+        bench.fail(die_text(d) + " " + kChannelName[ch] + ": " + std::to_string(m.accepted()) +
+                   " sent, " + std::to_string(m.delivered()) + " delivered, " +
+                   std::to_string(m.lost()) + " lost");
+        return false;
+      }
+    }
+  }
+
+  // Expect the held words delivered and an INIT restart that they caused
+  uint64_t held = bench.held_received[0] + bench.held_received[1];
+  uint64_t restarts = bench.init_restarts[0] + bench.init_restarts[1];
+  printf("  held words delivered after the drop %llu, INIT restarts %llu\n",
+         (unsigned long long)held, (unsigned long long)restarts);
+  if (held == 0) {
+    bench.fail("no held word was delivered after the PHY link came back");
+    return false;
+  }
+  if (restarts == 0) {
+    bench.fail("no die went from active back to INIT with its link enable held high");
+    return false;
+  }
+
+  // Expect the link to stay up once both dies are active again
+  for (int d = 0; d < kDies; d++) {
+    uint64_t later = bench.init_restarts[d] - settled[d];
+    if (later != 0) {
+      bench.fail(die_text(d) + " restarted bring-up " + std::to_string(later) +
+                 " times after both dies were active again");
+      return false;
+    }
+  }
+
+  // Count every retrain once, with or without a link-enable drop
+  for (int d = 0; d < kDies; d++) {
+    uint32_t status = 0;
+    if (!read_reg(bench, d, MH_REG_STATUS, status)) return false;
+    uint32_t state = (status & MH_STATUS_LINK_STATE_MASK) >> MH_STATUS_LINK_STATE_SHIFT;
+    if (!expect_value(bench, d, "STATUS.LINK_STATE", state, MH_LINK_ACTIVE)) return false;
+    uint32_t retrains = 0;
+    if (!read_counter(bench, d, MH_REG_CNT_RETRAIN, "retrains", retrains)) return false;
+    printf("  %s link-enable drops %llu, INIT restarts %llu\n", die_text(d).c_str(),
+           (unsigned long long)bench.link_en_falls[d], (unsigned long long)bench.init_restarts[d]);
+    if (!expect_value(bench, d, "link-enable drops", bench.link_en_falls[d], 1) ||
+        !expect_value(bench, d, "retrain counter", retrains,
+                      bench.link_en_falls[d] + bench.init_restarts[d])) {
+      return false;
+    }
+    uint32_t crc_errors = 0;
+    if (!expect_zero(bench, d, {{MH_REG_CNT_PROTO_ERR, "protocol errors"}}) ||
+        !read_counter(bench, d, MH_REG_CNT_CRC_ERR, "CRC errors", crc_errors) ||
+        !expect_value(bench, d, "CRC error counter", crc_errors, bench.crc_bad_received[d])) {
+      return false;
+    }
+  }
+  return registers_at_end(cf, cfg, bench);
+}
+
+// Sweep die A's replay timeout across the NAK round trip, so that one NAK meets the timeout
+bool test_nak_timeout(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
+  if (!bring_up(bench)) return false;
+  bench.strict_nul_seq = false;
+  TxPort &port = bench.tx[0][mh::kChMsg];
+  port.cfg.rate = 1.0;
+  port.cfg.len_min = 0;
+  port.cfg.len_max = 0;
+
+  struct Counts {
+    uint32_t replay = 0, nak = 0, timeout = 0;
+  };
+  auto read_counts = [&](Counts &c) {
+    return read_reg(bench, 0, MH_REG_CNT_REPLAY, c.replay) &&
+           read_reg(bench, 0, MH_REG_CNT_NAK_RCVD, c.nak) &&
+           read_reg(bench, 0, MH_REG_CNT_TIMEOUT, c.timeout);
+  };
+
+  // Send one message from die A, corrupt its flit and wait for the link to go quiet
+  auto episode = [&](uint32_t timeout, Counts &delta, uint64_t &round_trip) {
+    Counts before, after;
+    if (!write_reg(bench, 0, MH_REG_REPLAY_TIMEOUT, timeout) || !read_counts(before)) return false;
+    bench.aim_at_new_flit(0);
+    port.cfg.limit = port.count + 1;
+    port.cfg.enabled = true;
+    if (!bench.run_until([&] { return bench.aims_left() == 0; }, 2000, "the message flit")) {
+      return false;
+    }
+    uint64_t naks = bench.nak_received[0];
+    if (!bench.drain(4000) || !bench.run_cycles(300) || !read_counts(after)) return false;
+    if (bench.nak_received[0] != naks + 1) {
+      bench.fail("die A received " + std::to_string(bench.nak_received[0] - naks) +
+                 " NAK words for one corrupted flit");
+      return false;
+    }
+    delta.replay = after.replay - before.replay;
+    delta.nak = after.nak - before.nak;
+    delta.timeout = after.timeout - before.timeout;
+    round_trip = bench.nak_cycle[0] - bench.aimed_cycle[0];
+    printf("  REPLAY_TIMEOUT %u: NAK at link cycle %llu, %llu link cycles after the flit, REPLAY +%u, "
+           "NAK_RCVD +%u, TIMEOUT +%u\n",
+           timeout, (unsigned long long)bench.nak_cycle[0], (unsigned long long)round_trip,
+           delta.replay, delta.nak, delta.timeout);
+    return true;
+  };
+
+  // Measure the round trip with a timeout far beyond it
+  Counts delta;
+  uint64_t round_trip = 0;
+  if (!episode(1000, delta, round_trip)) return false;
+  if (delta.replay != 1 || delta.nak != 1 || delta.timeout != 0) {
+    bench.fail("a NAK alone did not give one replay and no timeout");
+    return false;
+  }
+
+  // Every timeout starts a replay and so does the NAK, unless the two meet in one cycle, where
+  // the single replay counts as the NAK's. A timeout shorter than the round trip can also fire
+  // again after the NAK's replay.
+  int span = int(cf.number("sweep", 6));
+  int early = 0, late = 0;
+  int last_early = -1, first_late = -1;
+  std::vector<std::string> wrong;
+  for (int timeout = int(round_trip) - span; timeout <= int(round_trip) + span; timeout++) {
+    uint64_t again = 0;
+    if (!episode(uint32_t(timeout), delta, again)) return false;
+    if (again != round_trip) {
+      bench.fail("NAK round trip changed from " + std::to_string(round_trip) + " to " +
+                 std::to_string(again));
+      return false;
+    }
+    if (delta.nak == 1 && delta.replay == delta.timeout + 1 && delta.timeout > 0) {
+      early++;
+      last_early = timeout;
+    } else if (delta.nak == 1 && delta.replay == 1 && delta.timeout == 0) {
+      late++;
+      if (first_late < 0) first_late = timeout;
+    } else {
+      wrong.push_back("REPLAY_TIMEOUT " + std::to_string(timeout) + " gave REPLAY +" +
+                      std::to_string(delta.replay) + ", NAK_RCVD +" + std::to_string(delta.nak) +
+                      ", TIMEOUT +" + std::to_string(delta.timeout));
+    }
+  }
+  printf("  %d timeouts before the NAK, %d at or after it, %zu other outcomes\n", early, late,
+         wrong.size());
+
+  // Expect the sweep to cross the NAK's cycle, with every outcome one that the rules allow
+  if (!wrong.empty()) {
+    bench.fail(std::to_string(wrong.size()) + " outcomes that no ordering of NAK and timeout "
+               "gives, first: " + wrong.front());
+    return false;
+  }
+  if (early == 0 || late == 0 || last_early > first_late) {
+    bench.fail("the sweep did not cross the cycle of the NAK");
+    return false;
+  }
+  return registers_at_end(cf, cfg, bench);
+}
+
 }  // namespace tb

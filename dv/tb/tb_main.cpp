@@ -800,7 +800,8 @@ int main(int argc, char **argv) {
       "reset_after",   "wait_limit",    "fill",          "stall",          "stall_after",
       "resume",        "sync_die",      "sync_fault",    "fault_after",    "warm_up",
       "stall_corrupt_rate", "stall_naks", "stall_hold",  "drop_length",    "pairs",
-      "split_both",    "probe_senders", "retrain_cause", "retrain_die",   "retrain_after"};
+      "split_both",    "probe_senders", "retrain_cause", "retrain_die",   "retrain_after",
+      "phy_hold",      "sweep"};
   for (const auto &item : cf.items) {
     bool known = item.first.find('.') != std::string::npos;
     for (const char *key : kKeys) known = known || item.first == key;
@@ -839,6 +840,7 @@ int main(int argc, char **argv) {
   cfg.corrupt_inits[1] = int(cf.number("corrupt_init_b", 0));
   cfg.corrupt_wraps = int(cf.number("corrupt_wraps", 0));
   cfg.watchdog = uint64_t(cf.number("watchdog", 4000));
+  cfg.phy_hold = cf.number("phy_hold", 0) != 0;
   std::string test = cf.get("test", "traffic");
   printf("RUN %s test=%s seed=%llu ratio=%d/%d:%d/%d phase=%d:%d D=%d\n", cfg.name.c_str(),
          test.c_str(), (unsigned long long)cfg.seed, cfg.p[0], cfg.q[0], cfg.p[1], cfg.q[1],
@@ -874,6 +876,10 @@ int main(int argc, char **argv) {
     ok = tb::test_probe(cf, cfg, bench);
   } else if (test == "retrain") {
     ok = tb::test_retrain(cf, cfg, bench);
+  } else if (test == "held_words") {
+    ok = tb::test_held_words(cf, cfg, bench);
+  } else if (test == "nak_timeout") {
+    ok = tb::test_nak_timeout(cf, cfg, bench);
   } else {
     bench.fail("unknown test kind " + test);
   }
