@@ -132,7 +132,8 @@ def main():
     parser.add_argument("--test-data", nargs="*", default=[])
     parser.add_argument("--by-test", required=True)
     parser.add_argument("--goal", type=float, default=90.0)
-    parser.add_argument("--known-unhit", required=True)
+    parser.add_argument("--plan", required=True)
+    parser.add_argument("--known-data", nargs="*", default=[])
     args = parser.parse_args()
 
     shipped = read_file_list(args.files)
@@ -201,11 +202,8 @@ def main():
         print(f"coverage: FAIL cover points absent from the data: {' '.join(missing)}")
         status = 1
     print(f"{'cover point':44} {'hits':>10}")
-    unhit = []
     for key in sorted(points):
         print(f"{key:44} {points[key]:>10}")
-        if points[key] == 0:
-            unhit.append(key)
 
     # List the tests that reach each cover point
     reached = defaultdict(list)
@@ -227,26 +225,45 @@ def main():
     if branch_total_pct < args.goal:
         print(f"coverage: FAIL branch coverage {branch_total_pct:.1f}% is below {args.goal:.0f}%")
         status = 1
-    # Report cover points listed as not yet reached, each with its reason
-    known = {}
-    with open(args.known_unhit) as handle:
-        for line in handle:
-            line = line.strip()
-            if line and not line.startswith("#"):
-                key, _, reason = line.partition("|")
-                known[key.strip()] = reason.strip()
-    for key in sorted(known):
-        if key not in points:
-            print(f"coverage: FAIL listed cover point {key} is not in the bind file")
-            status = 1
-        elif points[key] > 0:
-            print(f"coverage: listed cover point {key} is now hit, take it off the list")
-        else:
-            print(f"coverage: KNOWN cover point {key} not hit: {known[key]}")
-    unhit = [key for key in unhit if key not in known]
-    if unhit:
-        print(f"coverage: FAIL {len(unhit)} cover points not hit: {' '.join(unhit)}")
+
+    # Check every cover point that the test plan names
+    with open(args.plan) as handle:
+        planned = sorted(set(re.findall(r"``(c_\w+)``", handle.read())))
+    if not planned:
+        fail(f"no cover points named in {args.plan}")
+    for name in sorted(set(declared) - set(planned)):
+        print(f"coverage: FAIL cover point {name} is not in the test plan")
         status = 1
+
+    # Name the failing known-issue tests that reach a point, whose data stays out of the merge
+    known_reach = defaultdict(list)
+    for folder in args.known_data:
+        test = os.path.basename(folder.rstrip("/"))
+        for name in sorted(os.listdir(folder)):
+            for key, count in read_cover_points(os.path.join(folder, name), args.bind).items():
+                if count > 0 and test not in known_reach[key]:
+                    known_reach[key].append(test)
+
+    missed = []
+    for name in planned:
+        keys = [key for key in points if key.endswith("." + name)]
+        if name not in declared or not keys:
+            print(f"coverage: FAIL test-plan cover point {name} is not in the coverage data")
+            status = 1
+            continue
+        for key in keys:
+            if points[key] > 0:
+                continue
+            if known_reach[key]:
+                print(f"coverage: KNOWN cover point {key} is reached only by failing known-issue "
+                      f"tests: {' '.join(known_reach[key])}")
+            else:
+                missed.append(key)
+    if missed:
+        print(f"coverage: FAIL {len(missed)} test-plan cover points not hit: {' '.join(missed)}")
+        status = 1
+    else:
+        print(f"coverage: {len(planned)} test-plan cover points checked")
     return status
 
 

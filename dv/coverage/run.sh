@@ -20,7 +20,7 @@ fail() {
 for tool in verilator verilator_coverage python3; do
   command -v "$tool" >/dev/null || fail "$tool is not on PATH"
 done
-for file in "$list" "$known" rtl/mh_d2d.f dv/coverage/exclusions.txt dv/coverage/known_unhit.txt; do
+for file in "$list" "$known" rtl/mh_d2d.f dv/coverage/exclusions.txt doc/test_plan.rst; do
   [[ -f $file ]] || fail "missing $file"
 done
 
@@ -171,12 +171,19 @@ verilator_coverage --write-info "$build/merged.info" "$build/merged.dat" >>"$bui
 verilator_coverage --annotate "$build/annotated" "$build/merged.dat" >>"$build/logs/merge.log" 2>&1 ||
   fail "verilator_coverage annotate, see $build/logs/merge.log"
 
+# Keep the data of failing known-issue tests apart, to name the cover points they reach
+known_data=()
+for name in "${known_failed[@]}"; do
+  compgen -G "$build/data/$name/*.dat" >/dev/null && known_data+=("$build/data/$name")
+done
+
 # Report per module and check the goals
 status=0
 python3 dv/coverage/report.py --info "$build/merged.info" --dat "$build/merged.dat" \
   --files rtl/mh_d2d.f --exclusions dv/coverage/exclusions.txt \
   --bind dv/coverage/mh_cov_points.sv --uncovered "$build/uncovered.txt" \
-  --by-test "$build/cover_tests.txt" --known-unhit dv/coverage/known_unhit.txt --test-data "${passed[@]/#/$build/data/}" || status=1
+  --by-test "$build/cover_tests.txt" --plan doc/test_plan.rst \
+  --test-data "${passed[@]/#/$build/data/}" --known-data "${known_data[@]}" || status=1
 
 if ((${#failed[@]} > 0)); then
   echo "coverage: FAIL tests that did not pass: ${failed[*]}"
