@@ -567,7 +567,10 @@ Bring-up
 
 A side raises ``o_phy_link_en`` when the link-enable register is set, and
 waits for ``i_phy_link_up``. It then sends INIT words until it is active.
-Words received while ``i_phy_link_up`` is low are ignored.
+Words received while ``i_phy_link_up`` is low are ignored. A PHY may still
+deliver, after ``i_phy_link_up`` rises again, words that were in flight when it
+fell. They are handled like any other received word, and both sides must still
+become active and stay active.
 
 #. Each side sends INIT with its fresh flag and cleaned = 0.
 #. On the first good INIT of this bring-up, a side decides whether the
@@ -953,7 +956,8 @@ may or may not have been performed.
        loads the counter.
 
 REPLAY counts replays started for any cause and REPLAYED_FLIT counts replayed
-words. NAK_SENT counts words sent with the nak bit set, which is one word per
+words. TIMEOUT counts the replays that the replay timeout starts, so a timeout
+that meets a NAK in the same cycle is not counted. NAK_SENT counts words sent with the nak bit set, which is one word per
 NAK. LOST_FLITS can include flits that carried only credit returns, whose
 credits the clean-up restores.
 

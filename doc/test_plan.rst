@@ -31,9 +31,15 @@ the shipped RTL (the files of ``rtl/mh_d2d.f``). It fails when any of the
 following holds:
 
 - line or branch coverage of the shipped RTL is below 90%,
-- a cover point of this plan has no hit,
+- a cover point named in this plan has no hit in the merged data,
+- a cover point of ``dv/coverage/mh_cov_points.sv`` is not named in this plan,
 - a test that is not a listed known issue fails, or a step did not run,
 - an exclusion matches no source line.
+
+A cover point that only a failing listed known issue reaches is the one
+exception to the second rule. Its data stays out of the merge, and the report
+prints the point as KNOWN with the names of the tests that reach it. When such
+a test stops reaching the point, the run fails.
 
 The unit testbenches are built by their own scripts. The coverage script
 puts a wrapper for ``verilator`` first on the path, which adds the coverage
@@ -156,8 +162,10 @@ Link protocol
    * - Protocol error retrains the link
      - ``top_proto_retrain_7_8``
      - ``c_proto_retrain``
-   * - NAK and replay timeout in the same cycle
-     - no test
+   * - NAK and replay timeout in the same cycle, one replay counted as a NAK
+       replay
+     - ``unit_retry_nak_timeout``, ``top_nak_timeout_7_8`` (both known
+       issues)
      - ``c_nak_with_timeout``
    * - Goodput with one flit in 1,000 corrupted at 7/8
      - ``top_recovery_7_8``
@@ -189,8 +197,9 @@ Bring-up and retrain
    * - Bring-up without a fresh side replays from the far exp_seq
      - ``top_link_drop``, ``top_bring_up_drop``
      - ``c_bringup_replay``
-   * - INIT with cleaned = 0 while active starts a retrain
-     - no test
+   * - INIT with cleaned = 0 while active starts a retrain, after a PHY that
+       holds its words across a link drop
+     - ``top_held_words_drop`` (known issue)
      - ``c_init_restart``
    * - Software retrain
      - ``top_sw_retrain_7_8``
@@ -274,7 +283,7 @@ Resets and registers
      - ``unit_regs``
      - ``c_pslverr``
    * - Hardware event and write-one-to-clear of the same status bit
-     - no test
+     - ``unit_regs``
      - ``c_err_set_and_clear``
    * - Latency probe, marker message time-stamped end to end
      - ``unit_regs``, ``top_probe_1to1``, ``top_probe_7_8``, ``top_probe_8_31``
@@ -314,3 +323,38 @@ the nearest legal ratio above 1/4. ``c_crc_err_open_msg`` is reached when a
 CRC error arrives while a receive buffer holds part of a message. It shows
 that the lost flit carried a continuation, which is the tail in almost every
 case, but it does not decode the lost word.
+
+
+Aimed corner cases
+------------------
+
+Three cover points need an event in one exact cycle.
+
+``unit_regs`` writes ones to clear each ERR_STATUS bit from CRC to
+REPLAY_LIMIT and raises that bit's event in the link cycle that executes the
+write, found from the register file's write strobe. The bit must read back
+as 1. It then does the same for IRQ_STATUS.ERR.
+
+``unit_retry_nak_timeout`` corrupts one flit on an idle link, measures the
+cycles from the flit to the NAK on the retry unit's own timer, and sets
+REPLAY_TIMEOUT to that figure. In each of 20 runs the NAK then arrives as the
+timeout expires, and the test expects one replay from the NAK's ack + 1, one
+NAK and no timeout event.
+
+``top_nak_timeout_7_8`` does the same through the registers of the two-die
+testbench, without knowing the timer. It sweeps die A's REPLAY_TIMEOUT one
+link cycle at a time from 6 below to 6 above the measured round trip, with
+one corrupted flit per step, and reads REPLAY, NAK_RCVD and TIMEOUT after
+each. Every step must give either no timeout and one replay, or as many
+replays as timeouts plus the NAK's own. Because the sweep must see both kinds,
+one step meets the NAK's cycle, where the single replay counts as the NAK's.
+
+``top_held_words_drop`` sets the PHY model's ``phy_hold`` option. With it the
+PHY keeps the words that are in flight when the link drops and delivers them
+with their old spacing once the link is up again. The case drops
+the link during bring-up once one die is active, so that each die first
+receives INITs or flits from the earlier bring-up. The test counts every INIT
+that a die sends after active words with its link enable held high, which is a
+restart on an INIT marked not cleaned. It expects at least one restart, none
+after both dies are active again, a RETRAIN counter equal to the link-enable
+drops plus the restarts, and every message delivered once and in order.
