@@ -115,8 +115,10 @@ sync pulses, or q above 5 in the crossing proof. The unit testbench
 
 `make coverage` reaches 99.6% of the RTL's lines (1,387 of 1,392) and 99.6%
 of its branches (1,380 of 1,385) over the whole test list, with the assertion
-blocks excluded, and every cover point of the test plan but the three listed
-below. `make mutants` applies 30 deliberate one-line faults drawn from the RTL
+blocks excluded. Of the 58 cover points of the test plan, 56 are hit by
+passing tests. The other two, `c_nak_with_timeout` and `c_init_restart`, are
+reached only by the failing tests listed below, whose data stays out of the
+merge. `make mutants` applies 30 deliberate one-line faults drawn from the RTL
 to copies: 27 are killed by their tests, one survivor is proved equivalent by
 a miter proof (`dv/mutants/proofs/prove_m16.sh`), and two are waived with the
 reasons given in `dv/mutants/table.tsv`.
@@ -143,6 +145,7 @@ These are pre-placement figures without wire delay. No layout has been run.
 | `top_ratio_change_replay_s2050` fails | The message port stalls 266 link cycles after a ratio change with 1/100 corruption. The stall starts over 300 link cycles after the change and may come from a lost NAK waiting for the 256-cycle replay timeout rather than from the change; this has not been separated. |
 | Register-crossing model undecided | `make model` does not decide the register crossing handshake at its six flush steps within five minutes, so that check fails. At four steps it finds the known failure. |
 | Power-up outputs | Until the first link reset has taken effect (at most floor(2q/p) + 4 link cycles), the link-domain outputs other than `o_ratio_load` come from unreset logic. |
-| Cover points not reached | Three cover points of the test plan have no test that reaches them yet (`dv/coverage/known_unhit.txt` gives each reason). |
+| `unit_retry_nak_timeout` and `top_nak_timeout_7_8` fail | A NAK that arrives in the cycle in which the replay timeout expires starts one replay from the NAK's ack + 1, as specified, but the retry unit also raises its timeout event, so TIMEOUT counts a replay that the specification counts as a NAK replay only. |
+| `top_held_words_drop` fails | With a PHY that delivers the words held across a link drop, both dies go active on words of the earlier bring-up and then restart on each other's INIT marked not cleaned, every D + 3 link cycles, to the end of the test. Messages still arrive once and in order. The restarts appear to follow the specification's bring-up rules, so the rules may need to change as well as the RTL. |
 | Layout | `make pnr` is not written, and the design (about 204,000 cells) is past the flow's 40,000-cell limit for one run. |
 | Synthesis figures | The figures above come from an earlier revision of the RTL. |
