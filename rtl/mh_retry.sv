@@ -113,6 +113,7 @@ module mh_retry
   logic                        ack_moved;
   logic     [  TIMER_BITS-1:0] timeout_limit;
   logic                        timeout_fire;
+  logic                        timeout_started;
   logic                        trigger;
   logic     [    SEQ_BITS-1:0] trigger_start;
   logic                        replay_start;
@@ -239,6 +240,9 @@ module mh_retry
   end
 
   assign replay_start = trigger & (trigger_start != next_seq_r);
+
+  // Count a timeout only where it, and no NAK or bring-up request, starts the replay
+  assign timeout_started = timeout_fire & ~i_replay_req & ~rx_nak;
 
   // Count replays without ack progress
   assign count_base = ack_moved ? '0 : replay_count_r;
@@ -473,7 +477,7 @@ module mh_retry
       evt_nak_rcvd_r      <= rx_nak;
       evt_replay_r        <= replay_start;
       evt_replayed_flit_r <= send_replay;
-      evt_timeout_r       <= timeout_fire;
+      evt_timeout_r       <= timeout_started;
       evt_lost_flits_r    <= i_clean ? {1'b0, outstanding} : '0;
       proto_err_r         <= rx_rsvd | rx_ack_err | req_err;
       retrain_req_r       <= limit_hit;
