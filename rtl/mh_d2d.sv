@@ -515,4 +515,68 @@ module mh_d2d
       .i_evt_replay_limit (retry_retrain_req)
   );
 
+`ifndef SYNTHESIS
+  // Credit counts of the units, by channel
+  logic [CHANNELS-1:0][31:0] own_buffer_claims;
+  logic [CHANNELS-1:0][31:0] txq_claims;
+  logic [CHANNELS-1:0][31:0] rxo_claims;
+  logic [CHANNELS-1:0][LCRED_BITS-1:0] txq_credit_fab;
+  logic [CHANNELS-1:0][31:0] rxo_fill_fab;
+
+  assign txq_credit_fab[CH_MSG] = u_chan_msg.txq_credit_now;
+  assign txq_credit_fab[CH_STR] = u_chan_str.txq_credit_now;
+  assign rxo_fill_fab[CH_MSG]   = 32'(u_chan_msg.rx_fill);
+  assign rxo_fill_fab[CH_STR]   = 32'(u_chan_str.rx_fill);
+
+  for (genvar ch = 0; ch < CHANNELS; ch++) begin : g_assert
+    // Credits owed to the far die plus what the own receive buffer holds,
+    // counting a partly received message, which was paid for at its start
+    assign own_buffer_claims[ch] = 32'(u_pack.owed_r[ch]) +
+        32'(u_unpack.g_ch[ch].u_rxbuf.messages_r) +
+        32'(u_unpack.g_ch[ch].u_rxbuf.fill_r != u_unpack.g_ch[ch].u_rxbuf.complete_r);
+
+    // Transmit-queue credit that the fabric side holds plus the messages queued
+    assign txq_claims[ch] = 32'(txq_credit_fab[ch]) + 32'(u_pack.g_txq[ch].u_txq.messages_r);
+
+    // Fabric-side receive credit that the link side holds plus the messages held
+    assign rxo_claims[ch] = 32'(u_unpack.rxo_credit[ch]) + rxo_fill_fab[ch];
+
+    // Remote credits
+    a_remote_credit_max :
+    assert property (@(posedge i_lnk_clk) disable iff (!lnk_rst_n)
+        32'(rem_cred[ch]) <= RX_CREDITS)
+    else $error("remote credits above the far receive buffer");
+    a_remote_return_max :
+    assert property (@(posedge i_lnk_clk) disable iff (!lnk_rst_n)
+        rx_accept |-> 32'(u_pack.remote_sum[ch]) <= RX_CREDITS)
+    else $error("far die returned more credits than its receive buffer holds");
+    a_own_buffer_claims :
+    assert property (@(posedge i_lnk_clk) disable iff (!lnk_rst_n)
+        own_buffer_claims[ch] <= RX_CREDITS)
+    else $error("credits owed and messages held exceed the receive buffer");
+
+    // Local credits, sampled where the spender reads them
+    a_txq_credit_max :
+    assert property (@(posedge i_fab_clk) disable iff (!i_fab_rst_n || !lnk_rst_n)
+        rx_slot_ok[ch] |-> txq_claims[ch] <= TXQ_CREDITS)
+    else $error("transmit-queue credit and queued messages exceed the queue");
+    a_rxo_credit_max :
+    assert property (@(posedge i_lnk_clk) disable iff (!lnk_rst_n || !i_fab_rst_n)
+        rxo_claims[ch] <= RXO_MSGS)
+    else $error("fabric-side receive credit and held messages exceed the buffer");
+
+    // Every crossing read finds the slot written for its index, so no slot
+    // was overwritten before its read or read before its write. The link side
+    // reads on while a link reset closes the fabric half, so that window is left out.
+    a_tx_read_paired :
+    assert property (@(posedge i_lnk_clk) disable iff (!lnk_rst_n || !i_fab_rst_n || lnk_stop)
+        tx_rd_en |-> tx_slot_ok[ch])
+    else $error("transmit crossing read missed its paired write");
+    a_rx_read_paired :
+    assert property (@(posedge i_fab_clk) disable iff (!i_fab_rst_n || !lnk_rst_n)
+        fab_rd_en |-> rx_slot_ok[ch])
+    else $error("receive crossing read missed its paired write");
+  end
+`endif
+
 endmodule
