@@ -223,7 +223,7 @@ Clocks and ratio changes
      - ``unit_regs``, ``top_ratio_refuse``
      - ``c_ratio_invalid``
    * - Ratio write while a change is pending refused
-     - ``top_ratio_refuse`` (known issue)
+     - ``top_ratio_refuse``
      - ``c_ratio_busy``
    * - Sync pulse at a wrong phase, or missing
      - ``top_sync_late_3_4``, ``top_sync_missing_7_8``
@@ -255,17 +255,24 @@ Resets and registers
        ``top_reset_link_split_8_31``, ``top_reset_link_far_full_7_8``,
        ``top_reset_link_far_full_1_4``, ``top_reset_link_8_31_mid``
      - ``c_link_reset_alone``
+   * - Link reset alone with a full transmit queue and a full fabric-side
+       receive buffer
+     - ``top_reset_full_link_7_8``, ``top_reset_full_link_1_4``,
+       ``top_reset_full_link_8_31``
+     - ``c_link_reset_alone``
    * - Fabric reset alone in mid-traffic
-     - ``top_reset_fabric_full_7_8``, ``top_reset_fabric_full_1_4``
+     - ``top_reset_fabric_full_7_8``, ``top_reset_fabric_full_1_4``,
+       ``top_reset_full_fabric_7_8``, ``top_reset_full_fabric_1_4``
      - ``c_fab_reset_alone``
    * - APB reset alone, cutting off an access
-     - ``top_reset_apb_7_8``, ``top_reset_apb_1_4``
+     - ``top_reset_apb_7_8``, ``top_reset_apb_1_4``,
+       ``top_reset_full_apb_7_8``, ``top_reset_full_apb_1_4``
      - ``c_apb_reset_alone``
    * - Transfer offered in the first fabric cycle after a reset
-     - no test in the list
+     - ``top_reset_full_*``
      - ``c_msg_valid_after_fab_reset``
    * - APB access in the first cycle after an APB reset
-     - no test in the list
+     - ``top_reset_full_apb_7_8``, ``top_reset_full_apb_1_4``
      - ``c_apb_access_after_apb_reset``
    * - APB access while the link domain is in reset
      - no test at the top level
@@ -279,6 +286,30 @@ Resets and registers
    * - Latency probe, marker message time-stamped end to end
      - ``unit_regs``, ``top_probe_1to1``, ``top_probe_7_8``, ``top_probe_8_31``
      - none, checked by the tests
+
+The ``top_reset_full_*`` tests stall every consumer until both dies have
+spent their remote credits, and check from the model that the reset die holds
+8 messages in each transmit queue and 40 undelivered messages per channel (32
+in the receive buffer and 8 in the fabric-side buffer) before the reset. The
+model then allows exactly the losses of the Resets section and expects all of
+them. A link reset loses the 8 queued messages and the 32 in the receive
+buffer, a fabric reset loses the 8 in the fabric-side buffer, and an APB reset
+loses none. The bench offers a transfer on both transmit ports and is ready
+on both receive ports in the first fabric cycle after a fabric reset, in the
+first cycle the ports may accept again after a link reset, and in the first
+fabric cycle it drives after an APB reset. A transmit port must not accept
+there after a link or fabric reset, and a receive port must present a message
+unless the fabric-side buffer was reset. An APB read of ID starts in the first
+APB cycle after each reset and must end without PSLVERR.
+
+The top level carries assertions of the block invariants, on in every test.
+They check that the remote credits never exceed RX_CREDITS, that the credits
+owed to the far die plus the messages held never exceed the receive buffer,
+that the transmit-queue and fabric-side receive credits plus the messages
+held never exceed TXQ_CREDITS and RXO_MSGS, and that every crossing read
+finds the slot written for its index. The transmit crossing check is off
+while a link reset closes the fabric half, because the link side reads on
+until it sees the fabric half stopped.
 
 
 Corner cases of the requirements
@@ -305,7 +336,7 @@ Corner cases of the requirements
      - ``top_credits_8_31``
      - ``c_credits_out_q31``
    * - A sync pulse arriving mid-hyperperiod after reset
-     - ``top_reset_link_8_31_mid`` (known issue), ``top_sync_late_3_4``
+     - ``top_reset_link_8_31_mid``, ``top_sync_late_3_4``
      - ``c_sync_err``
 
 Note that 1/4 cannot be written with q = 31, so the q = 31 case runs at 8/31,

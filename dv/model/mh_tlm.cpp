@@ -287,6 +287,16 @@ void ChannelModel::fix_loss_limit() {
   if (wired_ >= wire_loss_.limit) wire_loss_.open = false;
 }
 
+// Lower the limit of a window, so that no message from index limit on may be lost
+void ChannelModel::cap_loss_limit(size_t limit) {
+  for (LossWindow *window : {&loss_, &wire_loss_}) {
+    window->limit = window->limit_fixed ? std::min(window->limit, limit) : limit;
+    window->limit_fixed = true;
+  }
+  if (delivered_ >= loss_.limit) loss_.open = false;
+  if (wired_ >= wire_loss_.limit) wire_loss_.open = false;
+}
+
 // Count messages still missing when the traffic has ended as lost, if the window allows it
 std::string ChannelModel::close_loss() {
   size_t missing = entries_.size() - delivered_;

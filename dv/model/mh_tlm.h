@@ -104,6 +104,7 @@ class ChannelModel {
   void drop_null() { nulls_dropped_++; }
   void open_loss(const std::string &event, size_t keep, size_t max_lost, bool fix_limit = true);
   void fix_loss_limit();
+  void cap_loss_limit(size_t limit);
   void drop_wire_partial() { wired_partial_dropped_++; }
   std::string close_loss();
   size_t undelivered() const { return entries_.size() - delivered_; }

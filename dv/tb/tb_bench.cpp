@@ -484,6 +484,46 @@ void Bench::reset(int die, Domain domain, uint64_t link_cycles) {
   reset_until_[die][domain] = link_edge_ + link_cycles;
 }
 
+// Offer a transfer on every fabric port in the first fabric cycle after the next reset of
+// the domain ends, and for a link reset in the first cycle the ports may accept again
+void Bench::offer_after_reset(int die, Domain domain) {
+  PortOffer &o = offers[die];
+  o = PortOffer();
+  o.armed = true;
+  o.domain = domain;
+  o.applied = resets_applied_[die][domain];
+}
+
+bool Bench::offer_due(int d, const Rat &edge) const {
+  const PortOffer &o = offers[d];
+  if (!o.armed || resets_applied_[d][o.domain] <= o.applied || reset_on_[d][o.domain]) {
+    return false;
+  }
+  if (o.domain != kLink) return true;
+  if (in_reset_[d]) return false;
+
+  // Ports reopen after the first sync pulse out of reset, at the next boundary until it is seen
+  if (!await_sync_[d]) return link_reset_to_[d] < edge;
+  FabricClock c = fabric[d];
+  while (!(c.index == 0 && c.start >= int64_t(next_link_))) c.advance();
+  return Rat(c.start + 1) < edge;
+}
+
+void Bench::record_offer(int d) {
+  PortOffer &o = offers[d];
+  o.armed = false;
+  o.seen = true;
+  o.link_cycle = link_edge_;
+  o.time = now_;
+  for (int ch = 0; ch < mh::kChannels; ch++) {
+    o.tx_valid[ch] = tx[d][ch].valid;
+    o.tx_fire[ch] = tx[d][ch].fire;
+    o.rx_ready[ch] = rx[d][ch].ready;
+    o.rx_valid[ch] = rx[d][ch].pre_valid;
+    o.rx_fire[ch] = rx[d][ch].fire;
+  }
+}
+
 void Bench::violation(const std::string &what) {
   char where[64];
   snprintf(where, sizeof where, "link cycle %llu: ", (unsigned long long)link_edge_);
@@ -536,6 +576,12 @@ void Bench::pre_fabric(int d) {
     rp.fire = rp.pre_valid && rp.ready;
     if (rp.pre_valid) rp.pre_msg = rx_sample(d, ch);
   }
+
+  // Count closed-port cycles with a transfer offered on both transmit ports
+  if (link_held && tx[d][mh::kChMsg].valid && tx[d][mh::kChStr].valid) held_offers[d]++;
+  // The APB clock is unrelated, so after an APB reset the first edge the bench drives counts
+  bool driven = offers[d].forced || offers[d].domain != kApb;
+  if (!in_reset && driven && offer_due(d, now_)) record_offer(d);
 }
 
 void Bench::post_fabric(int d) {
@@ -656,6 +702,23 @@ void Bench::post_fabric(int d) {
       t.i_axis_rx_tready = rp.ready;
     }
   }
+
+  // Offer on every port at the next edge when it is the first one after an awaited reset
+  FabricClock after = fabric[d];
+  after.advance();
+  if (!offer_due(d, after.next())) return;
+  offers[d].forced = true;
+  for (int ch = 0; ch < mh::kChannels; ch++) {
+    TxPort &tp = tx[d][ch];
+    if (!tp.valid && tp.cfg.enabled && tp.count < tp.cfg.limit) {
+      new_message(d, ch);
+      tp.valid = true;
+    }
+    drive_tx(d, ch);
+    rx[d][ch].ready = true;
+  }
+  t.i_msg_rx_ready = 1;
+  t.i_axis_rx_tready = 1;
 }
 
 void Bench::new_message(int d, int ch) {

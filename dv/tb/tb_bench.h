@@ -135,6 +135,22 @@ struct LatencySample {
   bool low_latency = false;
 };
 
+// What the fabric ports showed in the first cycle after a reset
+struct PortOffer {
+  bool armed = false;
+  bool seen = false;
+  bool forced = false;
+  Domain domain = kLink;
+  int applied = 0;
+  uint64_t link_cycle = 0;
+  Rat time;
+  bool tx_valid[mh::kChannels] = {};
+  bool tx_fire[mh::kChannels] = {};
+  bool rx_ready[mh::kChannels] = {};
+  bool rx_valid[mh::kChannels] = {};
+  bool rx_fire[mh::kChannels] = {};
+};
+
 // Test-wide settings that the bench needs
 struct BenchConfig {
   std::string name;
@@ -192,6 +208,9 @@ class Bench {
   void sync_fault(int die, SyncFault fault) { sync_fault_[die] = fault; }
   bool sync_fault_pending(int die) const { return sync_fault_[die] != kSyncNone; }
   uint64_t sync_fault_cycle(int die) const { return sync_fault_at_[die]; }
+  void offer_after_reset(int die, Domain domain);
+  PortOffer offers[kDies];
+  uint64_t held_offers[kDies] = {0, 0};
   const std::vector<std::string> &violations() const { return violations_; }
   void violation(const std::string &what);
 
@@ -255,6 +274,8 @@ class Bench {
   void new_message(int die, int ch);
   mh::Msg rx_sample(int die, int ch) const;
   bool tx_ready(int die, int ch) const;
+  bool offer_due(int die, const Rat &edge) const;
+  void record_offer(int die);
   void phy_capture(int die);
   bool corrupt_word(int die, const mh::Flit &f, bool new_flit);
   void follow_recoveries(int die, const mh::Flit &f, bool corrupt);

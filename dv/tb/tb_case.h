@@ -47,6 +47,7 @@ bool measure_isolated(const CaseFile &cf, const BenchConfig &cfg, Bench &bench);
 
 // Tests of resets, sync faults, link-layer corners, counters and the latency table
 bool test_reset(const CaseFile &cf, const BenchConfig &cfg, Bench &bench);
+bool test_reset_full(const CaseFile &cf, const BenchConfig &cfg, Bench &bench);
 bool test_sync(const CaseFile &cf, const BenchConfig &cfg, Bench &bench);
 bool test_counters(const CaseFile &cf, const BenchConfig &cfg, Bench &bench);
 bool test_bring_up(const CaseFile &cf, const BenchConfig &cfg, Bench &bench);

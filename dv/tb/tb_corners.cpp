@@ -812,4 +812,227 @@ bool test_retrain(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
   return registers_at_end(cf, cfg, bench);
 }
 
+// Expect the die's transmit queue and fabric-side receive buffer full on both channels. With
+// every remote credit spent, the queued messages are those accepted and not yet on the wire, and
+// the far die's messages on the wire and not delivered fill the receive buffer and then the
+// fabric-side buffer.
+bool queues_full(Bench &bench, int die) {
+  int far = 1 - die;
+  for (int ch = 0; ch < mh::kChannels; ch++) {
+    const mh::ChannelModel &out = bench.model[die][ch];
+    const mh::ChannelModel &in = bench.model[far][ch];
+    size_t queued = out.accepted() - out.wired_index();
+    size_t held = in.wired_index() - in.delivered_index();
+    printf("  %s %s: %zu messages queued to send, %zu received and not delivered\n",
+           die_text(die).c_str(), kChannelName[ch], queued, held);
+    if (queued != kTxqMessages || held != kRxCredits + kRxoMessages) {
+      bench.fail(die_text(die) + " " + kChannelName[ch] + " queues are not full: " +
+                 std::to_string(queued) + " queued, expected " + std::to_string(kTxqMessages) +
+                 ", " + std::to_string(held) + " held, expected " +
+                 std::to_string(kRxCredits + kRxoMessages));
+      return false;
+    }
+  }
+  return true;
+}
+
+// Check the fabric ports in the first cycle after the reset, for the domain that was reset
+bool check_offer(Bench &bench, int die, Domain domain) {
+  const PortOffer &o = bench.offers[die];
+  for (int ch = 0; ch < mh::kChannels; ch++) {
+    printf("  %s %s at t=%s: transmit valid %d accepted %d, receive ready %d valid %d taken %d\n",
+           die_text(die).c_str(), kChannelName[ch], o.time.str().c_str(), int(o.tx_valid[ch]),
+           int(o.tx_fire[ch]), int(o.rx_ready[ch]), int(o.rx_valid[ch]), int(o.rx_fire[ch]));
+    std::string where = die_text(die) + " " + kChannelName[ch] + " port in the first cycle after "
+                        "the " + kDomainName[domain] + " reset: ";
+    if (!o.tx_valid[ch] || !o.rx_ready[ch]) {
+      bench.fail(where + "the bench offered no transfer");
+      return false;
+    }
+
+    // The crossings restart with a priming lap, so the transmit port cannot accept yet
+    if (domain != kApb && o.tx_fire[ch]) {
+      bench.violation(where + "accepted before the crossings restarted");
+    }
+
+    // The fabric-side receive buffer is lost with the fabric reset and kept otherwise
+    bool expect_valid = domain != kFabric;
+    if (o.rx_valid[ch] != expect_valid) {
+      bench.violation(where + (expect_valid ? "no message from the full fabric-side buffer"
+                                            : "a message presented from a buffer the reset "
+                                              "cleared"));
+    }
+  }
+  return true;
+}
+
+// Reset one domain of one die alone with its transmit queue and fabric-side receive buffer full,
+// then access every port in the first cycle after the reset
+bool test_reset_full(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
+  int die = cf.get("reset_die", "a") == "a" ? 0 : 1;
+  int far = 1 - die;
+  std::string domain_name = cf.get("reset_domain", "link");
+  if (domain_name != "link" && domain_name != "fabric" && domain_name != "apb") {
+    bench.fail("unknown reset_domain " + domain_name);
+    return false;
+  }
+  Domain domain = domain_name == "link" ? kLink : domain_name == "fabric" ? kFabric : kApb;
+  uint64_t length = uint64_t(cf.number("reset_length", 40));
+
+  // Mark the register file and run traffic
+  if (!bring_up(bench)) return false;
+  const uint32_t weights = 0x23;
+  if (!write_reg(bench, die, MH_REG_WEIGHTS, weights)) return false;
+  if (!apply_traffic(cf, bench)) {
+    bench.fail("bad traffic settings in the case file");
+    return false;
+  }
+  if (!bench.run_cycles(uint64_t(cf.number("warm_up", 1000)))) return false;
+
+  // Stall every consumer until both dies have spent every remote credit, then let the queues fill
+  for (int d = 0; d < kDies; d++) {
+    for (int ch = 0; ch < mh::kChannels; ch++) bench.rx[d][ch].cfg.blocked = true;
+  }
+  auto spent = [&] {
+    for (int d = 0; d < kDies; d++) {
+      for (int ch = 0; ch < mh::kChannels; ch++) {
+        if (bench.remote_credits(d, ch) != 0) return false;
+      }
+    }
+    return true;
+  };
+  printf("  consumers stalled at link cycle %llu\n", (unsigned long long)bench.link_cycle());
+  if (!bench.run_until(spent, uint64_t(cf.number("wait_limit", 20000)), "every remote credit spent")) {
+    return false;
+  }
+  if (!bench.run_cycles(uint64_t(cf.number("fill", 300)))) return false;
+  if (!queues_full(bench, die)) return false;
+
+  // Cut off an APB access with an APB reset
+  if (domain == kApb) {
+    bench.apb_queue(die, false, MH_REG_STATUS, 0);
+    if (!bench.run_until([&] { return bench.apb_busy(die); }, 100, "an APB access in progress")) {
+      return false;
+    }
+  }
+
+  // Allow exactly the losses of the reset, from the full state
+  std::array<size_t, mh::kChannels> lose_out{}, lose_in{};
+  std::string event = die_text(die) + " " + domain_name + " reset";
+  for (int ch = 0; ch < mh::kChannels; ch++) {
+    mh::ChannelModel &out = bench.model[die][ch];
+    mh::ChannelModel &in = bench.model[far][ch];
+    if (domain == kLink) {
+      // The transmit queue, and the receive buffer behind the kept fabric-side buffer
+      lose_out[ch] = out.accepted() - out.wired_index();
+      out.open_loss(event, out.wired_index(), lose_out[ch]);
+      lose_in[ch] = in.wired_index() - in.delivered_index() - kRxoMessages;
+      in.open_loss(event, in.delivered_index() + kRxoMessages, lose_in[ch]);
+      in.cap_loss_limit(in.wired_index());
+    } else if (domain == kFabric) {
+      // The fabric-side receive buffer. The transmit crossing is empty, because the full queue
+      // left the port no credit.
+      lose_in[ch] = kRxoMessages;
+      in.open_loss(event, in.delivered_index(), lose_in[ch]);
+      in.cap_loss_limit(in.delivered_index() + kRxoMessages);
+    }
+  }
+
+  // Reset, offering on every port through the first cycle after it
+  uint64_t inits[kDies] = {bench.wire[0]->init_words, bench.wire[1]->init_words};
+  bench.offer_after_reset(die, domain);
+  uint64_t held_before = bench.held_offers[die];
+  size_t first_read = bench.apb_results[die].size();
+  bench.reset(die, domain, length);
+  if (domain == kApb) {
+    first_read++;
+    bench.apb_queue(die, false, MH_REG_ID, 0);
+  }
+  uint64_t release = bench.link_cycle() + length;
+  auto ended = [&] { return bench.link_cycle() >= release && !bench.in_reset(die, domain); };
+  if (!bench.run_until(ended, length + 100, "the end of the reset")) return false;
+
+  // Read the registers from the first APB cycle after the reset
+  if (domain != kApb) {
+    first_read = bench.apb_results[die].size();
+    bench.apb_queue(die, false, MH_REG_ID, 0);
+  }
+  if (!first_apb_read(bench, die, first_read)) return false;
+  if (domain == kApb && !bench.apb_results[die][first_read - 1].aborted) {
+    bench.fail("the APB access meant to be in progress at the reset was not cut off");
+    return false;
+  }
+
+  // Check the ports in their first cycle
+  if (!bench.run_until([&] { return bench.offers[die].seen; }, 4000,
+                       "the first fabric cycle after the reset")) {
+    return false;
+  }
+  if (!check_offer(bench, die, domain)) return false;
+  if (domain == kLink) {
+    uint64_t held = bench.held_offers[die] - held_before;
+    printf("  %s fabric cycles with both transmit ports offered while closed: %llu\n",
+           die_text(die).c_str(), (unsigned long long)held);
+    if (held == 0) {
+      bench.fail("no transfer was offered while the ports were closed by the link reset");
+      return false;
+    }
+  }
+  uint32_t value = 0;
+  uint32_t expected_weights = domain == kLink ? MH_WEIGHTS_RESET : weights;
+  if (!read_reg(bench, die, MH_REG_WEIGHTS, value) ||
+      !expect_value(bench, die, "WEIGHTS after the reset", value, expected_weights)) {
+    return false;
+  }
+
+  // Release the consumers and expect every port of the die to move again
+  size_t moved[2][mh::kChannels];
+  for (int ch = 0; ch < mh::kChannels; ch++) {
+    moved[0][ch] = bench.tx[die][ch].accepted;
+    moved[1][ch] = bench.rx[die][ch].delivered;
+  }
+  if (!bench.run_cycles(uint64_t(cf.number("stall_after", 300)))) return false;
+  for (int d = 0; d < kDies; d++) {
+    for (int ch = 0; ch < mh::kChannels; ch++) bench.rx[d][ch].cfg.blocked = false;
+  }
+  if (!bench.run_cycles(uint64_t(cf.number("resume", 3000)))) return false;
+  for (int ch = 0; ch < mh::kChannels; ch++) {
+    if (bench.tx[die][ch].accepted == moved[0][ch] || bench.rx[die][ch].delivered == moved[1][ch]) {
+      bench.fail(die_text(die) + " " + kChannelName[ch] + " port did not move after the reset");
+      return false;
+    }
+  }
+  printf("  drain\n");
+  if (!bench.drain(20000) || !settle_losses(bench)) return false;
+
+  // Expect exactly the losses the reset allows
+  for (int ch = 0; ch < mh::kChannels; ch++) {
+    size_t lost_out = bench.model[die][ch].lost();
+    size_t lost_in = bench.model[far][ch].lost();
+    printf("  %s: %zu of %s's messages lost (expected %zu), %zu of %s's lost (expected %zu)\n",
+           kChannelName[ch], lost_out, die_text(die).c_str(), lose_out[ch], lost_in,
+           die_text(far).c_str(), lose_in[ch]);
+    if (lost_out != lose_out[ch] || lost_in != lose_in[ch]) {
+      bench.fail(std::string(kChannelName[ch]) + " lost messages differ from what the " +
+                 domain_name + " reset must lose");
+      return false;
+    }
+  }
+  if (!credits_home(bench)) return false;
+  for (int d = 0; d < kDies; d++) {
+    if (domain != kLink && bench.wire[d]->init_words != inits[d]) {
+      bench.fail(die_text(d) + " sent INIT after a " + domain_name +
+                 " reset, which must keep the link up");
+      return false;
+    }
+    if (!expect_zero(bench, d,
+                     {{MH_REG_CNT_CRC_ERR, "CRC errors"},
+                      {MH_REG_CNT_PROTO_ERR, "protocol errors"},
+                      {MH_REG_CNT_SYNC_ERR, "sync errors"}})) {
+      return false;
+    }
+  }
+  return registers_at_end(cf, cfg, bench);
+}
+
 }  // namespace tb

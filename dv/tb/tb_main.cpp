@@ -973,6 +973,8 @@ int main(int argc, char **argv) {
     ok = test_recovery(cf, bench);
   } else if (test == "reset") {
     ok = tb::test_reset(cf, cfg, bench);
+  } else if (test == "reset_full") {
+    ok = tb::test_reset_full(cf, cfg, bench);
   } else if (test == "sync") {
     ok = tb::test_sync(cf, cfg, bench);
   } else if (test == "counters") {
