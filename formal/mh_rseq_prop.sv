@@ -68,6 +68,7 @@ module mh_rseq_prop
   logic stop;
   logic stopped;
   logic lnk_rst_n;
+  logic out_en;
 
   // The link reset request goes through the reset controller as in the top
   mh_rstc u_rstc (
@@ -75,7 +76,8 @@ module mh_rseq_prop
       .i_rst_n  (i_lnk_rst_n),
       .o_stop   (stop),
       .i_stopped(stopped),
-      .o_rst_n  (lnk_rst_n)
+      .o_rst_n  (lnk_rst_n),
+      .o_out_en (out_en)
   );
 
   // The fabric half runs on the link clock here, which only serves the handshake
@@ -267,6 +269,23 @@ module mh_rseq_prop
       a_fab_prime : assert (!fab_run || (fab_rd_en == (fab_pos >= 3'(XING_SLOTS))));
 
       a_tx_prime : assert (!tx_rd_en || (ON_MASK[phase_r] ? !wr_prime_r[1] : !wr_prime_r[2]));
+    end
+  end
+
+  // Request sampled at the last edge
+  logic request_r = 1'b0;
+
+  always_ff @(posedge i_clk) begin
+    request_r <= !i_lnk_rst_n;
+  end
+
+  // Outputs off from the first edge of a request until the link logic leaves
+  // reset, checked from power-up
+  always_ff @(posedge i_clk) begin
+    if (!first_r) begin
+      a_out_en_request : assert (!request_r || !out_en);
+      a_out_en_reset : assert (lnk_rst_n || !out_en);
+      a_load_quiet : assert (out_en || !ratio_load);
     end
   end
 

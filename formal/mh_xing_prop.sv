@@ -167,7 +167,8 @@ module mh_xing_prop
       .i_rst_n  (i_lnk_rst_n),
       .o_stop   (stop),
       .i_stopped(stopped),
-      .o_rst_n  (lnk_rst_n)
+      .o_rst_n  (lnk_rst_n),
+      .o_out_en ()
   );
 
   // Ratio switches go to the running ratio, so the clocks stay as they are

@@ -72,7 +72,15 @@ module mh_d2d
   // Link-domain reset
   logic lnk_rst_n;
   logic lnk_stop;
+  logic lnk_out_en;
   logic fab_stopped;
+
+  // Link-domain outputs before the reset gating
+  logic [FLIT_BITS-1:0] tx_word;
+  logic tx_valid;
+  logic phy_link_en;
+  logic [RATIO_BITS-1:0] ratio_p;
+  logic [RATIO_BITS-1:0] ratio_q;
 
   // Sequencer outputs
   logic xing_lnk_start;
@@ -174,7 +182,8 @@ module mh_d2d
       .i_rst_n  (i_lnk_rst_n),
       .o_stop   (lnk_stop),
       .i_stopped(fab_stopped),
-      .o_rst_n  (lnk_rst_n)
+      .o_rst_n  (lnk_rst_n),
+      .o_out_en (lnk_out_en)
   );
 
   // Sequencer
@@ -195,8 +204,8 @@ module mh_d2d
       .o_drained    (drained),
       .i_switch     (ratio_switch),
       .o_ratio_load (o_ratio_load),
-      .o_ratio_p    (o_ratio_p),
-      .o_ratio_q    (o_ratio_q),
+      .o_ratio_p    (ratio_p),
+      .o_ratio_q    (ratio_q),
       .o_switch_done(switch_done),
       .o_locked     (seq_locked),
       .o_xing_run   (xing_run),
@@ -370,8 +379,8 @@ module mh_d2d
       .i_clean            (link_clean),
       .i_replay_req       (replay_req),
       .i_replay_seq       (replay_seq),
-      .o_tx_word          (o_phy_tx_data),
-      .o_tx_valid         (o_phy_tx_valid),
+      .o_tx_word          (tx_word),
+      .o_tx_valid         (tx_valid),
       .i_rx_word          (rx_word),
       .i_rx_valid         (rx_valid),
       .o_rx_accept        (rx_accept),
@@ -395,7 +404,7 @@ module mh_d2d
   mh_lctl u_lctl (
       .i_clk          (i_lnk_clk),
       .i_rst_n        (lnk_rst_n),
-      .o_phy_link_en  (o_phy_link_en),
+      .o_phy_link_en  (phy_link_en),
       .i_phy_link_up  (i_phy_link_up),
       .i_phy_rx_data  (i_phy_rx_data),
       .i_phy_rx_valid (i_phy_rx_valid),
@@ -461,6 +470,7 @@ module mh_d2d
       .i_apb_rst_n        (i_apb_rst_n),
       .i_lnk_clk          (i_lnk_clk),
       .i_lnk_rst_n        (lnk_rst_n),
+      .i_lnk_stop         (lnk_stop),
       .i_psel             (i_apb_psel),
       .i_penable          (i_apb_penable),
       .i_pwrite           (i_apb_pwrite),
@@ -514,5 +524,25 @@ module mh_d2d
       .i_evt_lost_msg     ({unpack_lost_msg, pack_lost_msg}),
       .i_evt_replay_limit (retry_retrain_req)
   );
+
+  // Gate the PHY and clock generator outputs from the first edge of a link
+  // reset until the link logic leaves it. The word is zero whenever its valid
+  // is low, so the PHY never sees state that was not reset. o_ratio_load is
+  // held low inside mh_rseq, and o_irq inside mh_regs_file.
+  assign o_phy_tx_valid = tx_valid && lnk_out_en;
+  assign o_phy_tx_data  = o_phy_tx_valid ? tx_word : '0;
+  assign o_phy_link_en  = phy_link_en && lnk_out_en;
+  assign o_ratio_p      = lnk_out_en ? ratio_p : '0;
+  assign o_ratio_q      = lnk_out_en ? ratio_q : '0;
+
+`ifndef SYNTHESIS
+
+  // Link-domain control outputs are quiet from the first edge of a link reset
+  // until the link logic has left reset
+  a_lnk_outputs_quiet :
+  assert property (@(posedge i_lnk_clk) lnk_stop |=> !o_phy_tx_valid && !o_phy_link_en && !o_irq
+      && !o_ratio_load);
+
+`endif
 
 endmodule

@@ -8,6 +8,7 @@ module mh_regs
     input logic i_apb_rst_n,
     input logic i_lnk_clk,
     input logic i_lnk_rst_n,
+    input logic i_lnk_stop,
 
     // APB4 slave
     input  logic                     i_psel,
@@ -127,6 +128,7 @@ module mh_regs
   mh_regs_file u_file (
       .i_clk              (i_lnk_clk),
       .i_rst_n            (i_lnk_rst_n),
+      .i_stop             (i_lnk_stop),
       .i_req_toggle       (req_toggle),
       .i_req_word         (req_word),
       .i_req_write        (req_write),

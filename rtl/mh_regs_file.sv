@@ -7,6 +7,9 @@ module mh_regs_file
     input logic i_clk,
     input logic i_rst_n,
 
+    // Link reset requested, which holds the interrupt low
+    input logic i_stop,
+
     // Request from the APB front end
     input logic                       i_req_toggle,
     input logic [  REG_WORD_BITS-1:0] i_req_word,
@@ -531,7 +534,6 @@ module mh_regs_file
     if (!i_rst_n) begin
       err_status_r       <= '0;
       irq_status_r       <= '0;
-      irq_r              <= 1'b0;
       link_active_r      <= 1'b0;
       replay_limit_evt_r <= 1'b0;
     end else begin
@@ -545,9 +547,18 @@ module mh_regs_file
       end else begin
         irq_status_r <= irq_status_r | irq_set;
       end
-      irq_r              <= |(irq_status_r & irq_enable_r);
       link_active_r      <= (i_link_state == LINK_ACTIVE);
       replay_limit_evt_r <= i_evt_replay_limit;
+    end
+  end
+
+  // Clear the interrupt at the first edge of a link reset request. It stays a
+  // bare flop, because an interrupt controller may sample it asynchronously.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_stop) begin
+      irq_r <= 1'b0;
+    end else begin
+      irq_r <= |(irq_status_r & irq_enable_r);
     end
   end
 

@@ -11,7 +11,10 @@ module mh_rstc #(
     input  logic i_stopped,
 
     // Internal link-domain reset
-    output logic o_rst_n
+    output logic o_rst_n,
+
+    // Link-domain outputs enabled
+    output logic o_out_en
 );
 
   localparam int unsigned COUNT_BITS = $clog2(RESET_CYCLES);
@@ -28,6 +31,7 @@ module mh_rstc #(
   rstc_state_e state_nxt;
   logic [COUNT_BITS-1:0] count_r;
   logic count_done;
+  logic out_en_r;
 
   assign count_done = (count_r == COUNT_LAST);
 
@@ -78,9 +82,21 @@ module mh_rstc #(
     end
   end
 
+  // Turn the outputs off at the first edge that samples a request, and on
+  // again at the edge that releases the link logic. That edge still loads
+  // the reset values, so nothing from before the reset reaches the outputs.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_en_r <= 1'b0;
+    end else begin
+      out_en_r <= (state_nxt == RSTC_RUN);
+    end
+  end
+
   // Stop at once from the request, before the state has caught up with it
-  assign o_stop  = state_r[0] || !i_rst_n;
-  assign o_rst_n = !state_r[1];
+  assign o_stop   = state_r[0] || !i_rst_n;
+  assign o_rst_n  = !state_r[1];
+  assign o_out_en = out_en_r;
 
 `ifndef SYNTHESIS
 
@@ -103,6 +119,14 @@ module mh_rstc #(
   // The stop holds through the reset
   a_stop_through_reset :
   assert property (@(posedge i_clk) !o_rst_n |-> o_stop);
+
+  // The outputs are off from the first edge of a request
+  a_out_en_request :
+  assert property (@(posedge i_clk) !i_rst_n |=> !o_out_en);
+
+  // The outputs are on exactly while the link logic runs
+  a_out_en_run :
+  assert property (@(posedge i_clk) o_out_en == (state_r == RSTC_RUN));
 
 `endif
 

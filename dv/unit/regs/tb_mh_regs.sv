@@ -122,6 +122,7 @@ module tb_mh_regs;
       .i_apb_rst_n        (apb_rst_n),
       .i_lnk_clk          (lnk_clk),
       .i_lnk_rst_n        (lnk_rst_n),
+      .i_lnk_stop         (!lnk_rst_n),
       .i_psel             (psel),
       .i_penable          (penable),
       .i_pwrite           (pwrite),

@@ -171,7 +171,8 @@ module tb_rseq_xing;
       .i_rst_n  (lnk_rst_n),
       .o_stop   (stop),
       .i_stopped(stopped),
-      .o_rst_n  (lnk_int_rst_n)
+      .o_rst_n  (lnk_int_rst_n),
+      .o_out_en ()
   );
 
   mh_rseq u_rseq (
