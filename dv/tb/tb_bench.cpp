@@ -14,6 +14,9 @@ namespace {
 // Far enough in the future to stand for never
 const Rat kNever(int64_t(1) << 40);
 
+// Shortest time the link logic spends in reset, in link cycles
+constexpr int64_t kLinkResetCycles = 4;
+
 const char *kDieName[kDies] = {"A", "B"};
 const char *kChannelName[mh::kChannels] = {"msg", "axis"};
 
@@ -239,6 +242,7 @@ void Bench::pre_link() {
 }
 
 void Bench::post_link() {
+  for (int d = 0; d < kDies; d++) check_link_outputs(d);
   if (!asserts_live_ && !in_reset_[0] && !in_reset_[1]) {
     ctx_->assertOn(true);
     asserts_live_ = true;
@@ -257,6 +261,7 @@ void Bench::post_link() {
     }
     if (reset_request_[d][kLink]) {
       reset_request_[d][kLink] = false;
+      outputs_at_link_reset_[d] = link_outputs(d);
       dut_[d]->i_lnk_rst_n = 0;
       in_reset_[d] = true;
       reset_on_[d][kLink] = true;
@@ -273,9 +278,10 @@ void Bench::post_link() {
     }
   }
 
-  // Bring the PHY link up once both sides have asked for it long enough
+  // Bring the PHY link up once both sides have asked for it long enough. A die in link
+  // reset takes the link down through o_phy_link_en alone, which must fall at the first edge.
   bool enabled = true;
-  for (int d = 0; d < kDies; d++) enabled = enabled && !in_reset_[d] && dut_[d]->o_phy_link_en;
+  for (int d = 0; d < kDies; d++) enabled = enabled && dut_[d]->o_phy_link_en;
   phy_en_cycles_ = enabled ? phy_en_cycles_ + 1 : 0;
   bool up = phy_en_cycles_ > uint64_t(cfg_.link_settle) && !phy_drop_;
   if (phy_up_ && !up) {
@@ -337,6 +343,72 @@ void Bench::post_link() {
   if (outstanding() > 0 && link_edge_ > last_progress + cfg_.watchdog) {
     fail("no message accepted or delivered for " + std::to_string(cfg_.watchdog) +
          " link cycles with " + std::to_string(outstanding()) + " messages outstanding");
+  }
+}
+
+unsigned Bench::link_outputs(int d) const {
+  const Vmh_d2d &t = *dut_[d];
+  return (t.o_phy_tx_valid ? kOutTxValid : 0u) | (t.o_phy_link_en ? kOutLinkEn : 0u) |
+         (t.o_irq ? kOutIrq : 0u) | (t.o_ratio_load ? kOutRatioLoad : 0u);
+}
+
+// Check the link-domain outputs registered at this edge, before new inputs arrive
+void Bench::check_link_outputs(int d) {
+  const Vmh_d2d &t = *dut_[d];
+  std::string where = std::string("die ") + kDieName[d] + " ";
+
+  // Note the first edge of each link reset
+  bool sampled_low = !t.i_lnk_rst_n;
+  if (sampled_low && !link_reset_sampled_[d]) link_reset_first_[d] = int64_t(link_edge_);
+  link_reset_sampled_[d] = sampled_low;
+
+  // Expect quiet outputs from that edge while the request lasts, and at least as long as the
+  // link logic must stay in reset
+  int64_t after = int64_t(link_edge_) - link_reset_first_[d];
+  if (sampled_low || after <= kLinkResetCycles) {
+    static const char *const kNames[] = {"o_phy_tx_valid", "o_phy_link_en", "o_irq",
+                                         "o_ratio_load"};
+    unsigned active = link_outputs(d);
+    std::string seen;
+    for (int b = 0; b < 4; b++) {
+      if (active & (1u << b)) seen += std::string(seen.empty() ? "" : ", ") + kNames[b];
+    }
+    if (t.o_ratio_p != 0 || t.o_ratio_q != 0) {
+      seen += std::string(seen.empty() ? "" : ", ") + "o_ratio_p or o_ratio_q";
+    }
+    if (!seen.empty()) {
+      fail(where + seen + " not low " + std::to_string(after) +
+           " link edges after the first edge that sampled i_lnk_rst_n low");
+      return;
+    }
+  }
+
+  // Expect a zero word whenever its valid is low
+  if (!t.o_phy_tx_valid) {
+    for (int k = 0; k < 16; k++) {
+      if (t.o_phy_tx_data[k] != 0) {
+        fail(where + "o_phy_tx_data is not zero while o_phy_tx_valid is low");
+        return;
+      }
+    }
+  }
+}
+
+// Expect the fabric ports closed at every edge that samples their reset low
+void Bench::check_fabric_outputs(int d) {
+  const Vmh_d2d &t = *dut_[d];
+  if (t.i_fab_rst_n) return;
+  if (t.o_msg_tx_ready || t.o_axis_tx_tready || t.o_msg_rx_valid || t.o_axis_rx_tvalid) {
+    fail(std::string("die ") + kDieName[d] + " fabric ready or valid high in a fabric reset");
+  }
+}
+
+// Expect no APB response at every edge that samples its reset low
+void Bench::check_apb_outputs(int d) {
+  const Vmh_d2d &t = *dut_[d];
+  if (t.i_apb_rst_n) return;
+  if (t.o_apb_pready || t.o_apb_pslverr) {
+    fail(std::string("die ") + kDieName[d] + " PREADY or PSLVERR high in an APB reset");
   }
 }
 
@@ -508,6 +580,7 @@ void Bench::pre_fabric(int d) {
 
 void Bench::post_fabric(int d) {
   Vmh_d2d &t = *dut_[d];
+  check_fabric_outputs(d);
 
   // Apply a requested fabric reset
   if (reset_request_[d][kFabric]) {
@@ -707,6 +780,7 @@ void Bench::pre_apb(int d) {
 void Bench::post_apb(int d) {
   Vmh_d2d &t = *dut_[d];
   ApbPort &a = apb_[d];
+  check_apb_outputs(d);
 
   // Apply a requested APB reset, which ends an access in progress
   if (reset_request_[d][kApb]) {

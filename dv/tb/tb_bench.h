@@ -24,6 +24,9 @@ constexpr int kDies = 2;
 enum Domain { kLink = 0, kFabric = 1, kApb = 2, kDomains = 3 };
 extern const char *const kDomainName[kDomains];
 
+// Link-domain control outputs, as bits of a mask
+enum LinkOutput { kOutTxValid = 1, kOutLinkEn = 2, kOutIrq = 4, kOutRatioLoad = 8 };
+
 // Faults of the PLL sync pulse
 enum SyncFault { kSyncNone = 0, kSyncLate = 1, kSyncMissing = 2 };
 
@@ -173,6 +176,7 @@ class Bench {
   void reset(int die, Domain domain, uint64_t link_cycles);
   bool in_reset(int die, Domain domain) const { return reset_on_[die][domain]; }
   uint64_t reset_release(int die, Domain domain) const { return reset_until_[die][domain]; }
+  unsigned outputs_at_link_reset(int die) const { return outputs_at_link_reset_[die]; }
   void sync_fault(int die, SyncFault fault) { sync_fault_[die] = fault; }
   bool sync_fault_pending(int die) const { return sync_fault_[die] != kSyncNone; }
   uint64_t sync_fault_cycle(int die) const { return sync_fault_at_[die]; }
@@ -229,6 +233,10 @@ class Bench {
   void eval_all();
   void pre_link();
   void post_link();
+  unsigned link_outputs(int die) const;
+  void check_link_outputs(int die);
+  void check_fabric_outputs(int die);
+  void check_apb_outputs(int die);
   void pre_fabric(int die);
   void post_fabric(int die);
   void pre_apb(int die);
@@ -265,6 +273,9 @@ class Bench {
   bool reset_request_[kDies][kDomains] = {};
   int resets_applied_[kDies][kDomains] = {};
   uint64_t reset_until_[kDies][kDomains] = {};
+  int64_t link_reset_first_[kDies] = {-100, -100};
+  bool link_reset_sampled_[kDies] = {false, false};
+  unsigned outputs_at_link_reset_[kDies] = {0, 0};
   Rat link_reset_from_[kDies];
   Rat link_reset_to_[kDies];
   bool await_sync_[kDies] = {true, true};

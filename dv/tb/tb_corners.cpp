@@ -149,6 +149,13 @@ bool test_reset(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
   const uint32_t weights = 0x23;
   printf("  %s WEIGHTS 0x%02x\n", die_text(die).c_str(), weights);
   if (!write_reg(bench, die, MH_REG_WEIGHTS, weights)) return false;
+
+  // Enable every interrupt, so that the link-up event holds o_irq high into the reset
+  bool want_active = cf.number("active_at_reset", 0) != 0;
+  if (want_active) {
+    printf("  %s IRQ_ENABLE 0x%x\n", die_text(die).c_str(), MH_IRQ_ALL_MASK);
+    if (!write_reg(bench, die, MH_REG_IRQ_ENABLE, MH_IRQ_ALL_MASK)) return false;
+  }
   if (!apply_traffic(cf, bench)) {
     bench.fail("bad traffic settings in the case file");
     return false;
@@ -263,6 +270,19 @@ bool test_reset(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
     bench.apb_queue(die, false, MH_REG_ID, 0);
   }
   if (!bench.run_cycles(2)) return false;
+
+  // Expect the link outputs active when the request came, so that the reset had to quiet them
+  if (want_active && domain == kLink) {
+    unsigned seen = bench.outputs_at_link_reset(die);
+    printf("  %s outputs at the request: o_phy_tx_valid %d, o_phy_link_en %d, o_irq %d\n",
+           die_text(die).c_str(), int((seen & kOutTxValid) != 0), int((seen & kOutLinkEn) != 0),
+           int((seen & kOutIrq) != 0));
+    unsigned need = kOutTxValid | kOutLinkEn | kOutIrq;
+    if ((seen & need) != need) {
+      bench.fail(die_text(die) + " link reset came while some link outputs were already low");
+      return false;
+    }
+  }
   if (domain == kLink) {
     uint32_t value = 0;
     bool slverr = false;

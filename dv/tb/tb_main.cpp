@@ -800,7 +800,8 @@ int main(int argc, char **argv) {
       "reset_after",   "wait_limit",    "fill",          "stall",          "stall_after",
       "resume",        "sync_die",      "sync_fault",    "fault_after",    "warm_up",
       "stall_corrupt_rate", "stall_naks", "stall_hold",  "drop_length",    "pairs",
-      "split_both",    "probe_senders", "retrain_cause", "retrain_die",   "retrain_after"};
+      "split_both",    "probe_senders", "retrain_cause", "retrain_die",   "retrain_after",
+      "active_at_reset"};
   for (const auto &item : cf.items) {
     bool known = item.first.find('.') != std::string::npos;
     for (const char *key : kKeys) known = known || item.first == key;
