@@ -171,7 +171,7 @@ rising edge of the clock of its domain.
      - out
      - 512, 1
      - link
-     - Transmit word and its valid, both from registers
+     - Transmit word and its valid. The word is zero while the valid is low.
    * - ``i_phy_rx_data``, ``i_phy_rx_valid``
      - in
      - 512, 1
@@ -797,8 +797,15 @@ low (12 at 1/4, 6 at 7/8 and 1/1). The link logic stays in reset for at least
 4 link cycles and until ``i_lnk_rst_n`` is high. The transmit ports may accept
 until the link logic enters reset, and those messages are lost with the
 transmit queues. The fabric clock must run while ``i_lnk_rst_n`` is low.
-Until the first link reset has taken effect after power-up, the link-domain
-outputs other than ``o_ratio_load`` are unknown.
+
+From the first link edge that samples ``i_lnk_rst_n`` low until the link logic
+leaves reset, ``o_phy_tx_valid``, ``o_phy_link_en``, ``o_irq`` and
+``o_ratio_load`` are low, and ``o_ratio_p`` and ``o_ratio_q`` are zero. This
+holds at power-up, before any other link-domain flop has been reset, and for a
+request of any length. It adds no cycle to normal operation. The fabric ports'
+ready and valid outputs are low in every cycle in which ``i_fab_rst_n`` is low,
+and ``o_apb_pready`` and ``o_apb_pslverr`` are low from the first APB edge that
+samples ``i_apb_rst_n`` low.
 
 After a reset of either domain, the register crossing stays closed until the
 other domain has echoed six flips of a flush bit, so no request from before the

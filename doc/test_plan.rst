@@ -261,6 +261,12 @@ Resets and registers
    * - APB reset alone, cutting off an access
      - ``top_reset_apb_7_8``, ``top_reset_apb_1_4``
      - ``c_apb_reset_alone``
+   * - Link-domain control outputs low from the first edge of a link reset,
+       at power-up and in mid-traffic, at 1/4 and 1/1, for a 40-cycle and a
+       one-cycle request, each on seeds 1 to 3
+     - ``top_reset_quiet_1_4_s1`` to ``_s3``, ``top_reset_quiet_1to1_s1`` to
+       ``_s3``, ``top_reset_quiet_short_1_4_s1`` to ``_s3``
+     - none, checked by the testbench
    * - Transfer offered in the first fabric cycle after a reset
      - no test in the list
      - ``c_msg_valid_after_fab_reset``
@@ -279,6 +285,21 @@ Resets and registers
    * - Latency probe, marker message time-stamped end to end
      - ``unit_regs``, ``top_probe_1to1``, ``top_probe_7_8``, ``top_probe_8_31``
      - none, checked by the tests
+
+The two-die testbench checks the reset rules of the specification on both
+dies in every top-level test. At each link edge that samples ``i_lnk_rst_n``
+low, and at the four edges after the first one, it expects
+``o_phy_tx_valid``, ``o_phy_link_en``, ``o_irq``, ``o_ratio_load``,
+``o_ratio_p`` and ``o_ratio_q`` to be zero. At every link edge it expects
+``o_phy_tx_data`` to be zero while ``o_phy_tx_valid`` is low. It also checks
+the fabric ready and valid outputs at each fabric edge that samples
+``i_fab_rst_n`` low, and PREADY and PSLVERR at each APB edge that samples
+``i_apb_rst_n`` low. The power-up reset is checked from the first edge, where
+the state of every flop is random. The ``top_reset_quiet`` cases set every
+IRQ_ENABLE bit before the mid-traffic link reset, and they fail unless
+``o_phy_tx_valid``, ``o_phy_link_en`` and ``o_irq`` were high when the request
+came. Note that no test has a ratio load due when a link reset starts, so
+``o_ratio_load`` is seen low in a reset but is never cut off by one.
 
 
 Corner cases of the requirements
