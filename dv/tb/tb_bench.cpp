@@ -343,7 +343,11 @@ void Bench::post_link() {
 
 void Bench::phy_capture(int d) {
   Vmh_d2d &t = *dut_[d];
-  if (in_reset_[d] || !t.o_phy_tx_valid) return;
+
+  // Skip words only in the power-on reset, whose outputs are unknown. A later
+  // request is latched, so the link logic keeps sending until its internal reset.
+  bool power_on = in_reset_[d] && resets_applied_[d][kLink] == 0;
+  if (power_on || !t.o_phy_tx_valid) return;
 
   PhyWord w;
   w.due = link_edge_ + uint64_t(cfg_.delay);
