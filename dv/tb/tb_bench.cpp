@@ -486,6 +486,9 @@ bool Bench::corrupt_word(int d, const mh::Flit &f, bool new_flit) {
 void Bench::reset(int die, Domain domain, uint64_t link_cycles) {
   reset_request_[die][domain] = true;
   reset_until_[die][domain] = link_edge_ + link_cycles;
+
+  // Count a link reset from the edge after the next one, the first to sample it low
+  if (domain == kLink) reset_until_[die][domain]++;
 }
 
 void Bench::violation(const std::string &what) {
