@@ -268,7 +268,8 @@ Resets and registers
        accesses, with an APB read in the first cycle after the reset
      - ``top_reset_apb_odd_7_8``, ``top_reset_apb_even_1_4``,
        ``top_reset_link_odd_7_8``, ``top_reset_link_even_20_7_8``,
-       ``top_reset_link_even_7_8``; ``unit_regs``
+       ``top_reset_link_even_7_8``, ``top_reset_link_one_cycle_1_4``,
+       ``top_reset_link_two_cycles_1_4``; ``unit_regs``
      - none
    * - APB access in the first cycle after an APB reset
      - no test in the list
