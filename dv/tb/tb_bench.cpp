@@ -443,7 +443,11 @@ void Bench::check_apb_outputs(int d) {
 
 void Bench::phy_capture(int d) {
   Vmh_d2d &t = *dut_[d];
-  if (in_reset_[d] || !t.o_phy_tx_valid) return;
+
+  // Skip words only in the power-on reset, whose outputs are unknown. A later
+  // request is latched, so the link logic keeps sending until its internal reset.
+  bool power_on = in_reset_[d] && resets_applied_[d][kLink] == 0;
+  if (power_on || !t.o_phy_tx_valid) return;
 
   PhyWord w;
   w.due = link_edge_ + uint64_t(cfg_.delay);
@@ -600,6 +604,9 @@ bool Bench::corrupt_word(int d, const mh::Flit &f, bool new_flit) {
 void Bench::reset(int die, Domain domain, uint64_t link_cycles) {
   reset_request_[die][domain] = true;
   reset_until_[die][domain] = link_edge_ + link_cycles;
+
+  // Count a link reset from the edge after the next one, the first to sample it low
+  if (domain == kLink) reset_until_[die][domain]++;
 }
 
 // Offer a transfer on every fabric port in the first fabric cycle after the next reset of
