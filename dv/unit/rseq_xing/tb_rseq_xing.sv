@@ -244,6 +244,61 @@ module tb_rseq_xing;
       .o_rd_data (rx_rd_data)
   );
 
+  // Fabric edges of the current fabric run, up to the end of its priming lap
+  logic [2:0] fab_run_edges = '0;
+  logic fab_lap_done;
+
+  always @(posedge fab_clk) begin
+    if (!fab_run) begin
+      fab_run_edges <= '0;
+    end else if (fab_run_edges != 3'(XING_SLOTS)) begin
+      fab_run_edges <= fab_run_edges + 1'b1;
+    end
+  end
+
+  assign fab_lap_done = fab_run && (fab_run_edges == 3'(XING_SLOTS));
+
+  // Pairing checks of both crossings
+  logic strict;
+
+  assign strict = checking && !rx_paused;
+
+  tb_xing_check #(
+      .WIDTH     ($bits(word_t)),
+      .FAB_WRITES(1'b1)
+  ) u_tx_check (
+      .i_wr_clk      (fab_clk),
+      .i_wr_en       (fab_run),
+      .i_wr_idx      (fab_idx),
+      .i_wr_data     (tx_wr_data),
+      .i_rd_clk      (lnk_clk),
+      .i_rd_en       (tx_rd_en),
+      .i_rd_idx      (tx_rd_idx),
+      .i_rd_ok       (tx_rd_ok),
+      .i_rd_data     (tx_rd_data),
+      .i_fab_lap_done(fab_lap_done),
+      .i_period      (tick),
+      .i_strict      (strict)
+  );
+
+  tb_xing_check #(
+      .WIDTH     ($bits(word_t)),
+      .FAB_WRITES(1'b0)
+  ) u_rx_check (
+      .i_wr_clk      (lnk_clk),
+      .i_wr_en       (rx_wr_en),
+      .i_wr_idx      (rx_wr_idx),
+      .i_wr_data     (rx_wr_data),
+      .i_rd_clk      (fab_clk),
+      .i_rd_en       (fab_rd_en),
+      .i_rd_idx      (fab_idx),
+      .i_rd_ok       (rx_rd_ok),
+      .i_rd_data     (rx_rd_data),
+      .i_fab_lap_done(fab_lap_done),
+      .i_period      (tick),
+      .i_strict      (strict)
+  );
+
   // Report a failed check
   function automatic void fail(input string message);
     errors++;
@@ -786,6 +841,81 @@ module tb_rseq_xing;
     end
     fab_ran = fab_run;
   end
+
+  // Sequencer rules as concurrent assertions: the load strobe in the last
+  // link cycle, the active ratio, the stop and relock after a sync error,
+  // and the link reset bound
+  logic sync_quiet = 1'b0;
+  logic fab_quiet = 1'b0;
+  logic [2:0] fab_quiet_runs = '0;
+  logic relock_wait = 1'b0;
+  logic [RATIO_BITS:0] relock_edges = '0;
+  logic reset_wait = 1'b0;
+  logic [5:0] reset_edges = '0;
+
+  always @(posedge lnk_clk) begin
+    if (!lnk_int_rst_n || lnk_start) begin
+      sync_quiet <= 1'b0;
+    end else if (sync_err) begin
+      sync_quiet <= 1'b1;
+    end
+    if (!lnk_int_rst_n || locked) begin
+      relock_wait  <= 1'b0;
+      relock_edges <= '0;
+    end else if (sync_err || relock_wait) begin
+      relock_wait  <= 1'b1;
+      relock_edges <= relock_edges + 1'b1;
+    end
+    if (!lnk_int_rst_n) begin
+      reset_wait <= 1'b0;
+    end else if (!lnk_rst_n && !reset_wait) begin
+      reset_wait  <= 1'b1;
+      reset_edges <= 6'd1;
+    end else if (reset_wait) begin
+      reset_edges <= reset_edges + 1'b1;
+    end
+  end
+
+  always @(posedge fab_clk) begin
+    if (fab_start || !fab_rst_n) begin
+      fab_quiet <= 1'b0;
+    end else if (sync_quiet) begin
+      fab_quiet <= 1'b1;
+    end
+    if (!fab_quiet) begin
+      fab_quiet_runs <= '0;
+    end else if (fab_run && fab_quiet_runs != 3'd7) begin
+      fab_quiet_runs <= fab_quiet_runs + 1'b1;
+    end
+  end
+
+  a_load_last_cycle :
+  assert property (@(negedge lnk_clk) disable iff (!lnk_ready)
+      ratio_load |-> (lnk_k == hp_q[lnk_hp % HISTORY] - 1));
+
+  a_act_ratio :
+  assert property (@(negedge lnk_clk) disable iff (!lnk_ready)
+      (lnk_rst_n && !hp_slip[lnk_hp % HISTORY]) |->
+      (int'(act_p) == hp_p[lnk_hp % HISTORY] && int'(act_q) == hp_q[lnk_hp % HISTORY]));
+
+  a_sync_stop_link :
+  assert property (@(posedge lnk_clk) disable iff (!lnk_ready)
+      ((sync_quiet || sync_err) && !lnk_start) |-> !tx_rd_en && !rx_wr_en);
+
+  a_sync_stop_fab :
+  assert property (@(posedge fab_clk) disable iff (!lnk_ready)
+      (fab_quiet && fab_run && !fab_start) |-> (fab_quiet_runs < 3'd3));
+
+  a_relock :
+  assert property (@(posedge lnk_clk) disable iff (!lnk_ready)
+      relock_wait |-> (relock_edges <= (RATIO_BITS + 1)'(cur_q)));
+
+  a_reset_bound :
+  assert property (@(posedge lnk_clk) disable iff (!lnk_ready)
+      reset_wait |-> (!lnk_int_rst_n || reset_edges < 6'(reset_delay_bound(cur_p, cur_q))));
+
+  a_no_run_in_reset :
+  assert property (@(posedge fab_clk) disable iff (!lnk_ready) fab_run |-> lnk_int_rst_n);
 
   // Wait for hyperperiods
   task automatic wait_hp(input int unsigned count);
