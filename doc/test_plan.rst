@@ -314,3 +314,216 @@ the nearest legal ratio above 1/4. ``c_crc_err_open_msg`` is reached when a
 CRC error arrives while a receive buffer holds part of a message. It shows
 that the lost flit carried a continuation, which is the tail in almost every
 case, but it does not decode the lost word.
+
+
+Formal proofs
+-------------
+
+``make formal`` runs ``formal/run.sh``, which runs every task of
+``formal/mh_rseq.sby`` and ``formal/mh_xing.sby`` with SymbiYosys. Every
+proof is bounded, so a pass means that no trace up to the stated depth breaks
+a property. A task fails the run unless it passes, or it finds a
+counterexample and is listed in ``formal/known_issues``.
+
+The sequencer proof checks ``mh_rseq`` with ``mh_rstc`` at ten fixed ratios.
+The crossing proof connects ``mh_rstc``, ``mh_rseq`` and both ``mh_xing``
+crossings to a clock generator model that follows the contract in the
+interface specification. Its ratio runs from a boundary on once
+``o_ratio_load`` has been sampled there, and ``i_ratio_p`` and ``i_ratio_q``
+report it. A copy of the drain state machine of ``mh_lctl`` and a model of the
+pending ratio register drive the hold and the switch, as in ``mh_d2d``. The
+model steps from one clock edge to the next, so a depth counts clock events
+(a link edge, a fabric edge, or both at once), and the table gives the link
+cycles that the depth covers at least.
+
+Each task starts with both domains in reset. A fault task allows up to three
+events of these kinds: a reset request of either domain, a missing sync pulse,
+a sync pulse in a wrong link cycle, and a ratio change to either ratio of the
+task. A steady task allows only ratio changes after the first release of both
+resets.
+
+The properties are checked at every clock event once the link logic has been
+reset:
+
+- a good read takes the slot that its paired write filled one to two link
+  periods before, with the data of that write,
+- good reads come in write order and each write is taken at most once,
+- no fabric transfer slot runs while the link logic is in reset, and a link
+  reset request takes effect within floor(2q/p) + 4 link edges,
+- ``o_ratio_load`` is sampled only by a boundary edge, carries the pending
+  ratio, and the active ratio equals the ratio that the clocks run,
+- after a sync fault met while locked, no link-side enable is issued from the
+  next link edge until the restart, the fabric side runs on at most three
+  fabric edges, and the sequencer locks again on the next true pulse,
+- in a steady task every write after the priming lap is read at its paired
+  edge, no slot is written again before its read, and good reads follow each
+  other without a gap, through every ratio change.
+
+The same rules run as concurrent assertions in ``unit_rseq_xing``, in
+``tb_xing_check`` for each crossing and in the assertion block of the
+testbench for the sequencer rules.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 20 18 17 17
+
+   * - Task
+     - Ratios
+     - Kind
+     - Depth, events
+     - Depth, link cycles
+   * - ``r1_1_fault``
+     - 1/1
+     - fault
+     - 40
+     - 40
+   * - ``r1_2_fault``
+     - 1/2
+     - fault
+     - 64
+     - 64
+   * - ``r2_3_fault``
+     - 2/3
+     - fault
+     - 80
+     - 60
+   * - ``r3_4_fault``
+     - 3/4
+     - fault
+     - 80
+     - 53
+   * - ``r1_4_fault``
+     - 1/4
+     - fault
+     - 100
+     - 100
+   * - ``r3_5_fault``
+     - 3/5
+     - fault
+     - 75
+     - 53
+   * - ``r7_8_fault``
+     - 7/8
+     - fault
+     - 60
+     - 34
+   * - ``s2_3_3_4_fault``
+     - 2/3, 3/4
+     - fault
+     - 48
+     - 32
+   * - ``s1_2_1_1_fault``
+     - 1/2, 1/1
+     - fault
+     - 40
+     - 40
+   * - ``r1_1_steady``
+     - 1/1
+     - steady
+     - 48
+     - 48
+   * - ``r1_2_steady``
+     - 1/2
+     - steady
+     - 80
+     - 80
+   * - ``r2_3_steady``
+     - 2/3
+     - steady
+     - 80
+     - 60
+   * - ``r3_4_steady``
+     - 3/4
+     - steady
+     - 80
+     - 53
+   * - ``r1_4_steady``
+     - 1/4
+     - steady
+     - 100
+     - 100
+   * - ``r3_5_steady``
+     - 3/5
+     - steady
+     - 75
+     - 53
+   * - ``r7_8_steady``
+     - 7/8
+     - steady
+     - 60
+     - 34
+   * - ``s2_3_3_4_steady``
+     - 2/3, 3/4
+     - steady
+     - 48
+     - 32
+   * - ``s1_2_1_1_steady``
+     - 1/2, 1/1
+     - steady
+     - 40
+     - 40
+   * - ``r3_4_race``
+     - 3/4
+     - known issue
+     - 24
+     - 16
+   * - ``s1_2_1_1_race``
+     - 1/2, 1/1
+     - known issue
+     - 24
+     - 24
+   * - ``r1_1_cover``
+     - 1/1
+     - cover
+     - 40
+     - 40
+   * - ``r3_4_cover``
+     - 3/4
+     - cover
+     - 60
+     - 40
+   * - ``r1_4_cover``
+     - 1/4
+     - cover
+     - 60
+     - 60
+   * - ``r7_8_cover``
+     - 7/8
+     - cover
+     - 60
+     - 34
+   * - ``s2_3_3_4_cover``
+     - 2/3, 3/4
+     - cover
+     - 48
+     - 32
+   * - ``s1_2_1_1_cover``
+     - 1/2, 1/1
+     - cover
+     - 40
+     - 40
+
+A task with one ratio changes only to that ratio. A task with two starts at
+the first, and each change goes to either ratio, so both directions are
+reached. The cover tasks show how deep the interesting traces are: at 2/3 and
+3/4 the first lap after a change is complete at event 34 and a change back at
+event 41, and at 1/2 and 1/1 at events 23 and 27. The proof depths add at
+least one hyperperiod of boundary wait to those. The link reset bound of a
+task with two ratios is the larger of the two.
+
+The fault tasks leave out two races, which the tasks ending in ``_race``
+allow and which fail on the current design. Both are listed in
+``formal/known_issues``:
+
+- a sync pulse one link cycle late while the sequencer waits for lock makes
+  it lock one cycle late, and a ratio change then puts ``o_ratio_load`` on
+  the link edge after the boundary, which breaks the clock generator
+  contract,
+- a link reset request that arrives after the sequencer has planned a ratio
+  load holds back the strobe, while the schedule already runs the new ratio
+  and the clocks still run the old one until the link logic is reset.
+
+The proofs do not cover ratio pairs other than those in the table, q above 8
+in the crossing proof, a PLL phase slip of the clocks themselves, more than
+three events in one trace, or any depth beyond the table. The drain state
+machine is a copy of the one in ``mh_lctl``, not that module.
