@@ -96,7 +96,9 @@ module mh_pack
   for (genvar ch = 0; ch < CHANNELS; ch++) begin : g_txq
     assign wr_en[ch] = i_txs_ok[ch] && i_txs[ch].valid;
 
-    mh_pack_txq u_txq (
+    mh_pack_txq #(
+        .KIND(ch)
+    ) u_txq (
         .i_clk        (i_clk),
         .i_rst_n      (i_rst_n),
         .i_wr_en      (wr_en[ch]),

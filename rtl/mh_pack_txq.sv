@@ -3,6 +3,7 @@
 module mh_pack_txq
   import mh_pkg::*;
 #(
+    parameter  int unsigned KIND       = CH_MSG,
     localparam int unsigned COUNT_BITS = $clog2(FLIT_SLOTS + 1)
 ) (
     input logic i_clk,
@@ -10,7 +11,10 @@ module mh_pack_txq
 
     // Message read from the transmit crossing
     input logic    i_wr_en,
+    // The message queue ignores the last and null flags
+    /* verilator lint_off UNUSEDSIGNAL */
     input mh_msg_t i_wr_msg,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Transmit-queue credit
     input  logic                  i_xing_start,
@@ -44,11 +48,14 @@ module mh_pack_txq
   localparam int unsigned VIEW = 2 * FLIT_SLOTS;
   localparam int unsigned VIEW_BITS = $clog2(VIEW);
 
+  // The beat tag holds the message class in the message queue, which the
+  // low-latency pass reads, and the stream end code in the stream queue
+  localparam int unsigned TAG_BITS = (KIND == CH_MSG) ? CLASS_BITS : $bits(mh_scode_e);
+
   typedef struct packed {
-    logic [CLASS_BITS-1:0] msg_class;
-    mh_scode_e             scode;
-    logic                  sop;
-    logic                  eop;
+    logic [TAG_BITS-1:0] tag;
+    logic                sop;
+    logic                eop;
   } flags_t;
 
   typedef struct packed {
@@ -84,7 +91,7 @@ module mh_pack_txq
   logic [BANKS-1:0] wr_bank_en;
   logic [ROW_BITS-1:0] wr_row[BANKS];
   beat_t wr_beat[BANKS];
-  mh_scode_e wr_scode;
+  logic [TAG_BITS-1:0] wr_tag;
 
   // Head read lanes
   logic [BANK_BITS-1:0] build_bank;
@@ -108,8 +115,7 @@ module mh_pack_txq
   // Flags of the beats written at this edge, by offset in the message
   function automatic flags_t written_flags(input logic [PTR_BITS-1:0] offset);
     flags_t flags;
-    flags.msg_class = i_wr_msg.data[0][CLASS_BITS-1:0];
-    flags.scode = wr_scode;
+    flags.tag = wr_tag;
     flags.sop = (offset == '0);
     flags.eop = (offset == PTR_BITS'(i_wr_msg.len));
     return flags;
@@ -118,13 +124,18 @@ module mh_pack_txq
   // Spread the message over the banks from the write pointer
   assign wr_bank = wr_ptr_r[BANK_BITS-1:0];
 
-  always_comb begin
-    if (i_wr_msg.nul) begin
-      wr_scode = SCODE_NULL;
-    end else if (i_wr_msg.last) begin
-      wr_scode = SCODE_LAST;
-    end else begin
-      wr_scode = SCODE_OPEN;
+  // Tag the beats with the class or the stream end code
+  if (KIND == CH_MSG) begin : g_wr_class
+    assign wr_tag = i_wr_msg.data[0][CLASS_BITS-1:0];
+  end else begin : g_wr_scode
+    always_comb begin
+      if (i_wr_msg.nul) begin
+        wr_tag = SCODE_NULL;
+      end else if (i_wr_msg.last) begin
+        wr_tag = SCODE_LAST;
+      end else begin
+        wr_tag = SCODE_OPEN;
+      end
     end
   end
 
@@ -199,10 +210,24 @@ module mh_pack_txq
 
   always_comb begin
     for (int i = 0; i < FLIT_SLOTS; i++) begin
-      o_head_class[i] = window_r[i].msg_class;
-      o_head_scode[i] = window_r[i].scode;
-      o_head_sop[i]   = window_r[i].sop;
-      o_head_eop[i]   = window_r[i].eop;
+      o_head_sop[i] = window_r[i].sop;
+      o_head_eop[i] = window_r[i].eop;
+    end
+  end
+
+  if (KIND == CH_MSG) begin : g_head_class
+    always_comb begin
+      for (int i = 0; i < FLIT_SLOTS; i++) begin
+        o_head_class[i] = window_r[i].tag;
+        o_head_scode[i] = SCODE_OPEN;
+      end
+    end
+  end else begin : g_head_scode
+    always_comb begin
+      for (int i = 0; i < FLIT_SLOTS; i++) begin
+        o_head_class[i] = '0;
+        o_head_scode[i] = mh_scode_e'(window_r[i].tag);
+      end
     end
   end
 
