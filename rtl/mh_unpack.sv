@@ -66,7 +66,9 @@ module mh_unpack
   assign end_code[CH_STR] = body.hdr.scode;
 
   for (genvar ch = 0; ch < CHANNELS; ch++) begin : g_ch
-    mh_unpack_rxbuf u_rxbuf (
+    mh_unpack_rxbuf #(
+        .KIND(ch)
+    ) u_rxbuf (
         .i_clk       (i_clk),
         .i_rst_n     (i_rst_n),
         .i_wr_beats  (body.beats),

@@ -3,6 +3,7 @@
 module mh_unpack_rxbuf
   import mh_pkg::*;
 #(
+    parameter  int unsigned KIND      = CH_MSG,
     localparam int unsigned SLOT_BITS = $clog2(FLIT_SLOTS + 1)
 ) (
     input logic i_clk,
@@ -13,7 +14,10 @@ module mh_unpack_rxbuf
     input logic      [FLIT_SLOTS-1:0]                i_wr_ends,
     input logic      [ SLOT_BITS-1:0]                i_wr_first,
     input logic      [ SLOT_BITS-1:0]                i_wr_count,
+    // Only the stream buffer reads the stream end code
+    /* verilator lint_off UNUSEDSIGNAL */
     input mh_scode_e                                 i_wr_scode,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic                                      i_wr_accept,
 
     // Next complete message
@@ -41,6 +45,9 @@ module mh_unpack_rxbuf
   localparam logic [MARK_BITS-1:0] MARK_END = 2'd1;
   localparam logic [MARK_BITS-1:0] MARK_LAST = 2'd2;
   localparam logic [MARK_BITS-1:0] MARK_NULL = 2'd3;
+
+  // The message buffer stores only the end bit of each mark
+  localparam int unsigned STORE_BITS = (KIND == CH_STR) ? MARK_BITS : 1;
 
   // Pointers and counts
   logic [PTR_BITS-1:0] write_ptr_r;
@@ -88,14 +95,18 @@ module mh_unpack_rxbuf
   end
 
   // Map the stream end code onto the end beat
-  always_comb begin
-    unique case (i_wr_scode)
-      SCODE_OPEN: end_mark = MARK_END;
-      SCODE_LAST: end_mark = MARK_LAST;
-      SCODE_NULL: end_mark = MARK_NULL;
-      // Keep the boundary of a reserved code rather than merge two messages
-      SCODE_RSVD: end_mark = MARK_END;
-    endcase
+  if (KIND == CH_STR) begin : g_stream_mark
+    always_comb begin
+      unique case (i_wr_scode)
+        SCODE_OPEN: end_mark = MARK_END;
+        SCODE_LAST: end_mark = MARK_LAST;
+        SCODE_NULL: end_mark = MARK_NULL;
+        // Keep the boundary of a reserved code rather than merge two messages
+        SCODE_RSVD: end_mark = MARK_END;
+      endcase
+    end
+  end else begin : g_message_mark
+    assign end_mark = MARK_END;
   end
 
   // Route slots to banks from the header and the write pointer
@@ -134,17 +145,20 @@ module mh_unpack_rxbuf
   // Store the beats, eight banks written in one cycle
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
     logic [BEAT_BITS-1:0] data_mem[BANK_ROWS];
-    logic [MARK_BITS-1:0] mark_mem[BANK_ROWS];
+    logic [STORE_BITS-1:0] mark_mem[BANK_ROWS];
 
     always_ff @(posedge i_clk) begin
       if (write_en[bank]) begin
         data_mem[write_row[bank]] <= write_data[bank];
-        mark_mem[write_row[bank]] <= write_mark[bank];
+        mark_mem[write_row[bank]] <= write_mark[bank][STORE_BITS-1:0];
       end
     end
 
     assign read_data[bank] = data_mem[read_row[bank]];
-    assign read_mark[bank] = mark_mem[read_row[bank]];
+    always_comb begin
+      read_mark[bank] = MARK_NONE;
+      read_mark[bank][STORE_BITS-1:0] = mark_mem[read_row[bank]];
+    end
   end
 
   // Read each bank at the row of the head or the row after it
