@@ -58,8 +58,8 @@ module mh_unpack_rxbuf
   logic [COUNT_BITS-1:0] fill_nxt;
   logic [COUNT_BITS-1:0] complete_r;
   logic [COUNT_BITS-1:0] complete_nxt;
-  logic [COUNT_BITS-1:0] messages_r;
-  logic [COUNT_BITS-1:0] messages_nxt;
+  logic [RCRED_BITS-1:0] messages_r;
+  logic [RCRED_BITS-1:0] messages_nxt;
 
   // Write routing
   logic accept;
@@ -213,7 +213,7 @@ module mh_unpack_rxbuf
     write_ptr_nxt = write_ptr_r;
     fill_nxt      = fill_r - COUNT_BITS'(retire_beats);
     complete_nxt  = complete_r - COUNT_BITS'(retire_beats);
-    messages_nxt  = messages_r - COUNT_BITS'(i_retire);
+    messages_nxt  = messages_r - RCRED_BITS'(i_retire);
 
     if (i_clean) begin
       write_ptr_nxt = read_ptr_r + complete_r[PTR_BITS-1:0];
@@ -221,7 +221,7 @@ module mh_unpack_rxbuf
     end else if (accept) begin
       write_ptr_nxt = write_ptr_r + PTR_BITS'(i_wr_count);
       fill_nxt      = fill_r + COUNT_BITS'(i_wr_count) - COUNT_BITS'(retire_beats);
-      messages_nxt  = messages_r + COUNT_BITS'(own_end_count) - COUNT_BITS'(i_retire);
+      messages_nxt  = messages_r + RCRED_BITS'(own_end_count) - RCRED_BITS'(i_retire);
       if (|own_ends) begin
         complete_nxt = fill_r + COUNT_BITS'(last_end_offset) + 1'b1 - COUNT_BITS'(retire_beats);
       end
@@ -246,7 +246,7 @@ module mh_unpack_rxbuf
   end
 
   // Report the clean-up
-  assign o_clean_free = RCRED_BITS'(RX_CREDITS) - RCRED_BITS'(messages_r);
+  assign o_clean_free = RCRED_BITS'(RX_CREDITS) - messages_r;
   assign o_lost_msg   = i_clean & (fill_r != complete_r);
 
 `ifndef SYNTHESIS
