@@ -43,6 +43,13 @@ module mh_chan
   localparam int unsigned FILL_BITS = $clog2(RXO_MSGS + 1);
   localparam logic [PTR_BITS-1:0] PTR_LAST = PTR_BITS'(QUEUE_DEPTH - 1);
 
+  // Message-port entries leave out the last and null flags at the bottom of
+  // mh_msg_t, because mh_unpack never sets them on the message channel
+  localparam int unsigned MSG_BITS = $bits(mh_msg_t);
+  localparam int unsigned ENTRY_BITS = (KIND == CH_STR) ? MSG_BITS : MSG_BITS - 2;
+
+  typedef logic [ENTRY_BITS-1:0] entry_t;
+
   // Transmit state
   logic                      tx_ready_r;
   logic                      tx_ready_nxt;
@@ -60,7 +67,7 @@ module mh_chan
   mh_msg_t                   tx_msg;
 
   // Receive queue and output register
-  mh_msg_t [QUEUE_DEPTH-1:0] queue_r;
+  entry_t  [QUEUE_DEPTH-1:0] queue_r;
   logic    [   PTR_BITS-1:0] queue_rd_r;
   logic    [   PTR_BITS-1:0] queue_rd_nxt;
   logic    [   PTR_BITS-1:0] queue_wr_r;
@@ -190,7 +197,7 @@ module mh_chan
     queue_head = '0;
     for (int unsigned i = 0; i < QUEUE_DEPTH; i++) begin
       if (queue_rd_r == PTR_BITS'(i)) begin
-        queue_head = queue_r[i];
+        queue_head[MSG_BITS-1-:ENTRY_BITS] = queue_r[i];
       end
     end
   end
@@ -261,7 +268,7 @@ module mh_chan
   // Store queued messages
   always_ff @(posedge i_fab_clk) begin
     if (queue_push) begin
-      queue_r[queue_wr_r] <= i_rx_slot.msg;
+      queue_r[queue_wr_r] <= i_rx_slot.msg[MSG_BITS-1-:ENTRY_BITS];
     end
   end
 
@@ -349,6 +356,13 @@ module mh_chan
   cover property (@(posedge i_fab_clk) disable iff (!i_fab_rst_n) tx_take && tx_drop);
   c_tx_placeholder :
   cover property (@(posedge i_fab_clk) disable iff (!i_fab_rst_n) tx_send && tx_msg.nul);
+
+  // Message-port entries have no room for the stream flags
+  if (KIND == CH_MSG) begin : g_assert_message
+    a_no_stream_flags :
+    assert property (@(posedge i_fab_clk) disable iff (!i_fab_rst_n)
+        rx_arrive |-> !i_rx_slot.msg.last && !i_rx_slot.msg.nul);
+  end
 `endif
 
 endmodule
