@@ -365,6 +365,13 @@ module mh_pack_txq
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_clean && tail_pending) |-> (tail_skip != '0 &&
       (wr_ptr_r - tail_ptr) >= tail_skip));
+
+  // The message queue has no room for the stream flags
+  if (KIND == CH_MSG) begin : g_assert_message
+    a_no_stream_flags :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_wr_en |-> !i_wr_msg.last && !i_wr_msg.nul);
+  end
 `endif
 
 endmodule
