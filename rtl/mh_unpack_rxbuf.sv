@@ -144,7 +144,7 @@ module mh_unpack_rxbuf
 
   // Store the beats, eight banks written in one cycle
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
-    logic [BEAT_BITS-1:0] data_mem[BANK_ROWS];
+    logic [ BEAT_BITS-1:0] data_mem[BANK_ROWS];
     logic [STORE_BITS-1:0] mark_mem[BANK_ROWS];
 
     always_ff @(posedge i_clk) begin
