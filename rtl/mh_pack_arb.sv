@@ -27,17 +27,24 @@ module mh_pack_arb
 );
 
   localparam int unsigned WEIGHT_SUM_BITS = WEIGHT_BITS + 1;
-  localparam int unsigned BALANCE_BITS = 10;
   localparam int unsigned SLOTS = FLIT_SLOTS;
+
+  // Size the tables and the balance to their ranges. A product n w is at most
+  // 7 x 15, a threshold lies between -90 and 104, and the balance is clamped to
+  // one weight sum. Sums are formed at SUM_BITS.
+  localparam int unsigned MULT_BITS = $clog2(SLOTS * (2 ** WEIGHT_BITS - 1) + 1);
+  localparam int unsigned THRESHOLD_BITS = MULT_BITS + 1;
+  localparam int unsigned BALANCE_BITS = WEIGHT_SUM_BITS + 1;
+  localparam int unsigned SUM_BITS = 10;
 
   // Weight tables, one cycle behind i_weight
   logic [WEIGHT_SUM_BITS-1:0] weight_sum_r;
-  logic signed [BALANCE_BITS-1:0] threshold_r[1:SLOTS];
-  logic [BALANCE_BITS-1:0] weight_mult_r[CHANNELS][SLOTS+1];
+  logic signed [THRESHOLD_BITS-1:0] threshold_r[1:SLOTS];
+  logic [MULT_BITS-1:0] weight_mult_r[CHANNELS][SLOTS+1];
 
   // Share balance, message channel ahead when positive
   logic signed [BALANCE_BITS-1:0] balance_r;
-  logic signed [BALANCE_BITS-1:0] balance_sum;
+  logic signed [SUM_BITS-1:0] balance_sum;
   logic signed [BALANCE_BITS-1:0] balance_nxt;
 
   // Per-channel sendable beats
@@ -62,11 +69,11 @@ module mh_pack_arb
   endfunction
 
   // Threshold for n message beats, minus one so that a sign test gives "<= 0"
-  function automatic logic signed [BALANCE_BITS-1:0] threshold(
+  function automatic logic signed [THRESHOLD_BITS-1:0] threshold(
       input logic [WEIGHT_SUM_BITS-1:0] weight_msg, input logic [WEIGHT_SUM_BITS-1:0] weight_str,
       input logic [COUNT_BITS-1:0] n);
-    return BALANCE_BITS'(n) * BALANCE_BITS'(weight_msg + weight_str) -
-        BALANCE_BITS'(SLOTS) * BALANCE_BITS'(weight_msg) - BALANCE_BITS'(1);
+    return THRESHOLD_BITS'(SUM_BITS'(n) * SUM_BITS'(weight_msg + weight_str) -
+                           SUM_BITS'(SLOTS) * SUM_BITS'(weight_msg) - SUM_BITS'(1));
   endfunction
 
   // Register the weight tables
@@ -78,7 +85,7 @@ module mh_pack_arb
       end
       for (int c = 0; c < CHANNELS; c++) begin
         for (int n = 0; n <= SLOTS; n++) begin
-          weight_mult_r[c][n] <= BALANCE_BITS'(n);
+          weight_mult_r[c][n] <= MULT_BITS'(n);
         end
       end
     end else begin
@@ -89,7 +96,7 @@ module mh_pack_arb
       end
       for (int c = 0; c < CHANNELS; c++) begin
         for (int n = 0; n <= SLOTS; n++) begin
-          weight_mult_r[c][n] <= BALANCE_BITS'(n) * BALANCE_BITS'(effective_weight(i_weight[c]));
+          weight_mult_r[c][n] <= MULT_BITS'(n) * MULT_BITS'(effective_weight(i_weight[c]));
         end
       end
     end
@@ -124,7 +131,7 @@ module mh_pack_arb
   // Message-channel share from the balance
   always_comb begin
     for (int n = 1; n <= SLOTS; n++) begin
-      share_hit[n-1] = (balance_r + threshold_r[n]) < 0;
+      share_hit[n-1] = (SUM_BITS'(balance_r) + SUM_BITS'(threshold_r[n])) < 0;
     end
     share = COUNT_BITS'($countones(share_hit));
   end
@@ -172,14 +179,14 @@ module mh_pack_arb
   end
 
   // Move the balance, clamped to one weight sum either way
-  assign balance_sum = balance_r + signed'(weight_mult_r[CH_STR][beats_msg]) -
-      signed'(weight_mult_r[CH_MSG][beats_str]);
+  assign balance_sum = SUM_BITS'(balance_r) + signed'(SUM_BITS'(weight_mult_r[CH_STR][beats_msg])) -
+      signed'(SUM_BITS'(weight_mult_r[CH_MSG][beats_str]));
 
   always_comb begin
-    balance_nxt = balance_sum;
-    if (balance_sum > signed'(BALANCE_BITS'(weight_sum_r))) begin
+    balance_nxt = BALANCE_BITS'(balance_sum);
+    if (balance_sum > signed'(SUM_BITS'(weight_sum_r))) begin
       balance_nxt = signed'(BALANCE_BITS'(weight_sum_r));
-    end else if (balance_sum < -signed'(BALANCE_BITS'(weight_sum_r))) begin
+    end else if (balance_sum < -signed'(SUM_BITS'(weight_sum_r))) begin
       balance_nxt = -signed'(BALANCE_BITS'(weight_sum_r));
     end
   end
