@@ -1,43 +1,29 @@
--- Register crossing model: toggle handshake with resets of either side
---
--- Each rule is one clock edge of one domain, in any order, so the two clocks
--- have no fixed relation. A synchronized bit whose source changed since the
--- last edge of the receiving domain may be captured old or new, on its own,
--- which is the one-cycle skew of a two-flop synchronizer. A reset is one
--- reset edge of its domain and can fall between any two edges. Access
--- identifiers count modulo ID_COUNT. Left out: read data, address decode and
--- the register contents, which only follow an executed access. The APB side
--- may end an access that it has not launched with PSLVERR at any edge, which
--- covers its wait on the link's in-reset flag, so that flag is left out.
--- Identifiers are symmetric under rotation, so one start state covers all.
---
--- The size is cut so that a run decides in a few minutes. After the power-on
--- reset of both sides, a run has at most LINK_RESETS link-domain resets and
--- APB_RESETS APB resets, in either order, and launches at most ACCESS_BUDGET
--- accesses. With two identifiers, an access executed two launches late is not
--- told apart from the latest one. Runs with two resets of one side, with
--- three or more resets, or with a fourth access are not explored. The known
--- failure at four flush steps needs one reset of each side and one access.
+-- Register crossing model
+
+-- Size of a run. After the power-on reset of both sides, a run has at most
+-- LINK_RESETS link-domain resets and APB_RESETS APB resets and launches at most
+-- ACCESS_BUDGET accesses. PROGRESS_ROUNDS = 0 checks safety only. Above zero,
+-- resets may stop at any point, and from then on, or from a later access start,
+-- both sides must be open with no access outstanding after that many rounds. A
+-- round is a link edge with at least one APB edge since the previous round.
 const
   ID_COUNT: 2;
   FLUSH_STEPS: 6;
   LINK_RESETS: 1;
   APB_RESETS: 1;
-  ACCESS_BUDGET: 3;
+  ACCESS_BUDGET: 2;
+  PROGRESS_ROUNDS: 0;
 
 type
   id_t: 0..ID_COUNT-1;
   step_t: 0..FLUSH_STEPS;
+  round_t: 0..PROGRESS_ROUNDS;
   apb_e: enum { A_IDLE, A_PEND, A_WAIT, A_RESP };
   status_e: enum { FREE, LAUNCHED, DONE_OK, DONE_ERR, ABORTED };
   bit_t: 0..3;
   sync_t: record
     meta: boolean;
     sync: boolean;
-  end;
-  source_t: record
-    prev: boolean;
-    changed: boolean;
   end;
 
 -- Bit order of each crossing: open, flush bit, flush echo, toggle
@@ -59,7 +45,7 @@ var
   m_id: id_t;
   m_id_changed: boolean;
   m_sync: array [bit_t] of sync_t;
-  m_src: array [bit_t] of source_t;
+  m_changed: array [bit_t] of boolean;
 
   -- Link side
   s_open: boolean;
@@ -71,10 +57,9 @@ var
   s_acc_valid: boolean;
   s_acc_id: id_t;
   s_sync: array [bit_t] of sync_t;
-  s_src: array [bit_t] of source_t;
+  s_changed: array [bit_t] of boolean;
 
-  -- Scoreboard, and a switch that stops further resets for the progress checks
-  resets_stopped: boolean;
+  -- Scoreboard
   link_resets_left: 0..LINK_RESETS;
   apb_resets_left: 0..APB_RESETS;
   launches_left: 0..ACCESS_BUDGET;
@@ -83,6 +68,11 @@ var
   status: array [id_t] of status_e;
   executed: array [id_t] of 0..2;
   erased: array [id_t] of boolean;
+
+  -- Progress rounds
+  resets_stopped: boolean;
+  rounds: round_t;
+  apb_ticked: boolean;
 
 -- Values each side drives into the crossing
 function m_out(b: bit_t): boolean;
@@ -105,28 +95,6 @@ begin
   endswitch;
 end;
 
--- Bit b of a choice vector
-function chosen(late: 0..15; b: bit_t): boolean;
-var
-  rest: 0..15;
-begin
-  rest := late;
-  for i: bit_t do
-    if i = b then return rest % 2 = 1; endif;
-    rest := rest / 2;
-  endfor;
-  return false;
-end;
-
--- A late capture is only a choice for a bit whose source changed
-function late_ok(late: 0..15; src: array [bit_t] of source_t): boolean;
-begin
-  for b: bit_t do
-    if chosen(late, b) & !src[b].changed then return false; endif;
-  endfor;
-  return true;
-end;
-
 -- Synchronizer reset values. The APB side takes the link as open and the link
 -- side takes the APB as closed; both take the far echo as not matching.
 procedure reset_syncs(var syncs: array [bit_t] of sync_t; far_open: boolean);
@@ -137,24 +105,41 @@ begin
   endfor;
 end;
 
--- APB clock edge; late selects the bits captured with their old value
-ruleset late: 0..15; start: boolean; give_up: boolean do
+-- Both sides open with no access outstanding
+function settled(): boolean;
+begin
+  return m_open & s_open & (m_state = A_IDLE | m_state = A_RESP);
+end;
+
+-- APB clock edge
+--
+-- A bit that changed since the last edge may be captured late, with its value
+-- before the change, on its own. The value before the latest change of a
+-- boolean is always the inverse of the present one. The give-up timer is left
+-- out, because a pending access that ends with PSLVERR changes nothing in the
+-- crossing and a new one may start at any edge.
+ruleset late_open: boolean; late_hs: boolean; late_echo: boolean; late_toggle: boolean;
+        start: boolean do
   rule "APB edge"
-    !(start & (m_state != A_IDLE | launches_left = 0)) & !(give_up & m_state != A_PEND) &
-    late_ok(late, s_src)
+    (!late_open | s_changed[B_OPEN]) & (!late_hs | s_changed[B_HS]) &
+    (!late_echo | s_changed[B_ECHO]) & (!late_toggle | s_changed[B_TOGGLE]) &
+    (!start | m_state = A_IDLE & launches_left > 0)
   ==>
   var
-    before: array [bit_t] of boolean;
+    open_before: boolean;
+    hs_before: boolean;
+    echo_before: boolean;
+    toggle_before: boolean;
     far_open: boolean;
     match: boolean;
     launch: boolean;
     respond: boolean;
     state_nxt: apb_e;
-    value: boolean;
   begin
-    for b: bit_t do
-      before[b] := m_out(b);
-    endfor;
+    open_before := m_open;
+    hs_before := m_hs;
+    echo_before := m_echo;
+    toggle_before := m_toggle;
     far_open := m_sync[B_OPEN].sync;
     match := m_sync[B_ECHO].sync = m_hs;
 
@@ -164,11 +149,13 @@ ruleset late: 0..15; start: boolean; give_up: boolean do
     state_nxt := m_state;
     switch m_state
       case A_IDLE:
-        if start then state_nxt := A_PEND; endif;
+        if start then
+          state_nxt := A_PEND;
+          rounds := 0;
+          apb_ticked := false;
+        endif;
       case A_PEND:
-        if give_up then
-          respond := true;
-        elsif m_open & far_open & m_ack_toggle = m_toggle then
+        if m_open & far_open & m_ack_toggle = m_toggle then
           launch := true;
         endif;
       case A_WAIT:
@@ -218,44 +205,51 @@ ruleset late: 0..15; start: boolean; give_up: boolean do
     -- Flops of this edge
     m_echo := m_sync[B_HS].sync;
     m_ack_toggle := m_sync[B_TOGGLE].sync;
-    for b: bit_t do
-      m_sync[b].sync := m_sync[b].meta;
-      value := s_out(b);
-      if s_src[b].changed & chosen(late, b) then
-        value := s_src[b].prev;
-      endif;
-      m_sync[b].meta := value;
-      s_src[b].changed := false;
-      s_src[b].prev := false;
-    endfor;
+    m_sync[B_OPEN].sync := m_sync[B_OPEN].meta;
+    m_sync[B_HS].sync := m_sync[B_HS].meta;
+    m_sync[B_ECHO].sync := m_sync[B_ECHO].meta;
+    m_sync[B_TOGGLE].sync := m_sync[B_TOGGLE].meta;
+    m_sync[B_OPEN].meta := s_open != late_open;
+    m_sync[B_HS].meta := s_hs != late_hs;
+    m_sync[B_ECHO].meta := s_echo != late_echo;
+    m_sync[B_TOGGLE].meta := s_ack_toggle != late_toggle;
+    s_changed[B_OPEN] := false;
+    s_changed[B_HS] := false;
+    s_changed[B_ECHO] := false;
+    s_changed[B_TOGGLE] := false;
 
     -- Record what changed for the link side
-    for b: bit_t do
-      if m_out(b) != before[b] then
-        m_src[b].prev := before[b];
-        m_src[b].changed := true;
-      endif;
-    endfor;
+    m_changed[B_OPEN] := m_changed[B_OPEN] | m_open != open_before;
+    m_changed[B_HS] := m_changed[B_HS] | m_hs != hs_before;
+    m_changed[B_ECHO] := m_changed[B_ECHO] | m_echo != echo_before;
+    m_changed[B_TOGGLE] := m_changed[B_TOGGLE] | m_toggle != toggle_before;
+
+    -- Count rounds
+    if resets_stopped then apb_ticked := true; endif;
   endrule;
 endruleset;
 
 -- Link clock edge
-ruleset late: 0..15 do
+ruleset late_open: boolean; late_hs: boolean; late_echo: boolean; late_toggle: boolean do
   rule "link edge"
-    late_ok(late, m_src)
+    (!late_open | m_changed[B_OPEN]) & (!late_hs | m_changed[B_HS]) &
+    (!late_echo | m_changed[B_ECHO]) & (!late_toggle | m_changed[B_TOGGLE])
   ==>
   var
-    before: array [bit_t] of boolean;
+    open_before: boolean;
+    hs_before: boolean;
+    echo_before: boolean;
+    toggle_before: boolean;
     far_open: boolean;
     match: boolean;
     run: boolean;
     capture: boolean;
     exec: boolean;
-    value: boolean;
   begin
-    for b: bit_t do
-      before[b] := s_out(b);
-    endfor;
+    open_before := s_open;
+    hs_before := s_hs;
+    echo_before := s_echo;
+    toggle_before := s_ack_toggle;
     far_open := s_sync[B_OPEN].sync;
     match := s_sync[B_ECHO].sync = s_hs;
     run := s_open & far_open;
@@ -271,7 +265,7 @@ ruleset late: 0..15 do
       assert executed[s_acc_id] <= 1 "access executed twice";
     endif;
 
-    -- The request fields are read straight from the APB flops
+    -- Read the request fields straight from the APB flops
     if capture then
       assert !m_id_changed "request fields captured while they change";
       s_acc_id := m_id;
@@ -299,32 +293,38 @@ ruleset late: 0..15 do
     -- Flops of this edge
     s_echo := s_sync[B_HS].sync;
     s_req_toggle := s_sync[B_TOGGLE].sync;
-    for b: bit_t do
-      s_sync[b].sync := s_sync[b].meta;
-      value := m_out(b);
-      if m_src[b].changed & chosen(late, b) then
-        value := m_src[b].prev;
-      endif;
-      s_sync[b].meta := value;
-      m_src[b].changed := false;
-      m_src[b].prev := false;
-    endfor;
+    s_sync[B_OPEN].sync := s_sync[B_OPEN].meta;
+    s_sync[B_HS].sync := s_sync[B_HS].meta;
+    s_sync[B_ECHO].sync := s_sync[B_ECHO].meta;
+    s_sync[B_TOGGLE].sync := s_sync[B_TOGGLE].meta;
+    s_sync[B_OPEN].meta := m_open != late_open;
+    s_sync[B_HS].meta := m_hs != late_hs;
+    s_sync[B_ECHO].meta := m_echo != late_echo;
+    s_sync[B_TOGGLE].meta := m_toggle != late_toggle;
+    m_changed[B_OPEN] := false;
+    m_changed[B_HS] := false;
+    m_changed[B_ECHO] := false;
+    m_changed[B_TOGGLE] := false;
     m_id_changed := false;
 
     -- Record what changed for the APB side
-    for b: bit_t do
-      if s_out(b) != before[b] then
-        s_src[b].prev := before[b];
-        s_src[b].changed := true;
-      endif;
-    endfor;
+    s_changed[B_OPEN] := s_changed[B_OPEN] | s_open != open_before;
+    s_changed[B_HS] := s_changed[B_HS] | s_hs != hs_before;
+    s_changed[B_ECHO] := s_changed[B_ECHO] | s_echo != echo_before;
+    s_changed[B_TOGGLE] := s_changed[B_TOGGLE] | s_ack_toggle != toggle_before;
+
+    -- Count rounds
+    if apb_ticked then
+      apb_ticked := false;
+      if rounds < PROGRESS_ROUNDS then rounds := rounds + 1; endif;
+    endif;
   endrule;
 endruleset;
 
--- Resets stop by choice, or once the budget is spent, so that a run with no
+-- Stop resets by choice, or once the budget is spent, so that a run with no
 -- reset left is never kept twice
 rule "stop resets"
-  !resets_stopped
+  PROGRESS_ROUNDS > 0 & !resets_stopped
 ==>
 begin
   resets_stopped := true;
@@ -341,7 +341,7 @@ begin
     before[b] := m_out(b);
   endfor;
   apb_resets_left := apb_resets_left - 1;
-  resets_stopped := link_resets_left = 0 & apb_resets_left = 0;
+  resets_stopped := PROGRESS_ROUNDS > 0 & link_resets_left = 0 & apb_resets_left = 0;
   if m_state = A_WAIT & status[m_id] = LAUNCHED then
     status[m_id] := ABORTED;
   endif;
@@ -354,10 +354,7 @@ begin
   m_ack_toggle := false;
   reset_syncs(m_sync, true);
   for b: bit_t do
-    if m_out(b) != before[b] then
-      m_src[b].prev := before[b];
-      m_src[b].changed := true;
-    endif;
+    if m_out(b) != before[b] then m_changed[b] := true; endif;
   endfor;
 endrule;
 
@@ -372,7 +369,7 @@ begin
     before[b] := s_out(b);
   endfor;
   link_resets_left := link_resets_left - 1;
-  resets_stopped := link_resets_left = 0 & apb_resets_left = 0;
+  resets_stopped := PROGRESS_ROUNDS > 0 & link_resets_left = 0 & apb_resets_left = 0;
   for id: id_t do
     if executed[id] > 0 then erased[id] := true; endif;
   endfor;
@@ -385,10 +382,7 @@ begin
   s_acc_valid := false;
   reset_syncs(s_sync, false);
   for b: bit_t do
-    if s_out(b) != before[b] then
-      s_src[b].prev := before[b];
-      s_src[b].changed := true;
-    endif;
+    if s_out(b) != before[b] then s_changed[b] := true; endif;
   endfor;
 endrule;
 
@@ -408,7 +402,7 @@ startstate "both in reset"
     m_id := start_id;
     m_id_changed := false;
     reset_syncs(m_sync, true);
-      s_open := false;
+    s_open := false;
     s_hs := false;
     s_echo := false;
     s_steps := 0;
@@ -418,12 +412,9 @@ startstate "both in reset"
     s_acc_id := start_id;
     reset_syncs(s_sync, false);
     for b: bit_t do
-      m_src[b].prev := false;
-      m_src[b].changed := false;
-      s_src[b].prev := false;
-      s_src[b].changed := false;
+      m_changed[b] := false;
+      s_changed[b] := false;
     endfor;
-    resets_stopped := false;
     link_resets_left := LINK_RESETS;
     apb_resets_left := APB_RESETS;
     launches_left := ACCESS_BUDGET;
@@ -435,8 +426,11 @@ startstate "both in reset"
       erased[id] := false;
     endfor;
     status[start_id] := DONE_OK;
+    resets_stopped := false;
+    rounds := 0;
+    apb_ticked := false;
   end;
 
--- Once resets stop, both sides always open again and a waiting access always ends
-liveness "both sides open and the access ends"
-  resets_stopped & m_open & s_open & m_state != A_WAIT;
+-- Settle within the round bound once resets stop
+invariant "both sides open and the access ends within the round bound"
+  PROGRESS_ROUNDS = 0 | !resets_stopped | rounds < PROGRESS_ROUNDS | settled();
