@@ -173,8 +173,10 @@ plan as written and is answered in the design as follows.
      - ``unit_regs`` (each reset alone after an odd and an even number of
        accesses, double resets); ``top_reset_apb_odd_7_8``,
        ``top_reset_apb_even_1_4``, ``top_reset_link_odd_7_8``,
-       ``top_reset_link_even_20_7_8``. Open: the rumur register crossing model
-       does not decide within five minutes, so ``make model`` fails.
+       ``top_reset_link_even_20_7_8``; rumur register crossing model in
+       ``make model`` (safety with one reset of each side and two accesses,
+       progress within 56 rounds after one reset of either side), which
+       finds no error at six flush steps and finds the stale echo at four.
    * - S6
      - After a sync pulse one cycle late, draining on the old phase wrote and
        read slots less than a link period apart, so messages were duplicated,

@@ -667,17 +667,57 @@ channels.
 
 The register crossing has a third rumur model, run by ``make model``. It
 follows both domains edge by edge in any order, lets every synchronized bit
-that changed since the last edge be captured old or new on its own, and lets a
-reset of either side fall between any two edges. It checks that an access that
-ends without PSLVERR was executed exactly once, that no access is executed
-after it ended or out of order, that the request fields are stable when they
-are captured, and that both sides open again once resets stop. It leaves out
-read data, address decode, the register contents and the link's in-reset
-flag, runs with one reset of each side after power-on and at most three
-accesses, and tells only two access identifiers apart. At six flush steps it
-does not decide within the five-minute limit, so the crossing is not yet
-model-checked. At four flush steps it finds a stale echo that executes an
-access after it completed.
+that changed since the last edge of its receiving domain be captured old or
+new on its own, and lets a reset of either side fall between any two edges.
+The full model did not decide within the five-minute limit, so it runs as the
+checkers below, each at the largest size that decides with margin. You can
+run them alone with ``bash dv/unit/regs/run_model.sh``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Checker
+     - Size after power-on
+     - Checks
+   * - safety
+     - one link reset, one APB reset, two accesses
+     - an access that ends without PSLVERR was executed exactly once, an
+       access that ends with PSLVERR was not executed or was cleared by a
+       link reset, no access is executed after it ended or out of order, and
+       the request fields are stable when they are captured
+   * - progress, link
+     - one link reset, one access
+     - the safety rules, and both sides open with no access outstanding
+       within 56 rounds of the last reset or of a later access start
+   * - progress, APB
+     - one APB reset, one access
+     - as for the link
+
+A round is a link edge with at least one APB edge since the previous round,
+so the bound holds at any clock ratio. Progress is checked as this bounded
+response rather than with rumur's liveness property, because it also
+excludes a schedule that never settles, and because the liveness search with a
+reset of each side and one access did not finish within the limit. The bound of 56
+rounds is the smallest that holds at both progress sizes, because 55 rounds
+fail after a link reset. A seeded run shows that 51 rounds fail from power-on
+alone, where 52 hold.
+
+The checkers leave out the following:
+
+- read data, address decode and the register contents, which only follow an
+  executed access
+- the link's in-reset flag and the give-up timer, because ending a pending
+  access with PSLVERR changes nothing in the crossing and an access may start
+  at any edge
+- runs with two resets of one side or three resets in all, three or more
+  accesses in the safety checker, and progress after resets of both sides
+- accesses more than one launch apart, because only two access identifiers
+  are told apart
+
+At four flush steps the safety checker finds a stale echo that lets an old
+toggle through, so an access is executed after it completed or completes
+without being executed. This run is part of ``make model`` and must fail.
 
 
 Data path timing

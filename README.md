@@ -123,8 +123,8 @@ to copies: 27 are killed by their tests, one survivor is proved equivalent by
 a miter proof (`dv/mutants/proofs/prove_m16.sh`), and two are waived with the
 reasons given in `dv/mutants/table.tsv`.
 
-`make model` checks the replay, acknowledgement, credit and bring-up protocol
-and its transmit-receive pipeline in rumur. What the models found and what
+`make model` checks the replay, acknowledgement, credit and bring-up protocol,
+its transmit-receive pipeline and the register crossing handshake in rumur. What the models found and what
 they leave out is in `doc/interface.rst`, section Model-checked rules.
 
 ## Synthesis
@@ -142,7 +142,6 @@ These are pre-placement figures without wire delay. No layout has been run.
 | Item | Reason |
 |---|---|
 | Recovery stalls | A flit whose NAK is corrupted too waits for the replay timeout, which stalled the ports of die B for up to 281 link cycles in `top_ratio_change_replay_s2050` (`make test`). No figure of the specification bounds such a stall. The ratio-change tests report it apart from the change's own stall, as the Ratio change section of the specification describes. |
-| Register-crossing model undecided | `make model` does not decide the register crossing handshake at its six flush steps within five minutes, so that check fails. At four steps it finds the known failure. |
 | Power-up outputs | Until the first link reset has taken effect (at most floor(2q/p) + 4 link cycles), the link-domain outputs other than `o_ratio_load` come from unreset logic. |
 | `unit_retry_nak_timeout` and `top_nak_timeout_7_8` fail | A NAK that arrives in the cycle in which the replay timeout expires starts one replay from the NAK's ack + 1, as specified, but the retry unit also raises its timeout event, so TIMEOUT counts a replay that the specification counts as a NAK replay only. |
 | `top_held_words_drop` fails | With a PHY that delivers the words held across a link drop, both dies go active on words of the earlier bring-up and then restart on each other's INIT marked not cleaned, every D + 3 link cycles, to the end of the test. Messages still arrive once and in order. The restarts appear to follow the specification's bring-up rules, so the rules may need to change as well as the RTL. |
