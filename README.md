@@ -124,8 +124,9 @@ a miter proof (`dv/mutants/proofs/prove_m16.sh`), and two are waived with the
 reasons given in `dv/mutants/table.tsv`.
 
 `make model` checks the replay, acknowledgement, credit and bring-up protocol,
-its transmit-receive pipeline and the register crossing handshake in rumur. What the models found and what
-they leave out is in `doc/interface.rst`, section Model-checked rules.
+its transmit-receive pipeline and the register crossing handshake in rumur.
+What the models found and what they leave out is in `doc/interface.rst`,
+section Model-checked rules.
 
 ## Synthesis
 
