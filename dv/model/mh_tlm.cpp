@@ -472,6 +472,82 @@ std::string WireMonitor::word(const Flit &f, WireMonitor &reverse, bool strict_n
   return "";
 }
 
+// Receive monitor
+
+// Start over as a die does after its link reset
+void ReceiveMonitor::reset() {
+  active_ = false;
+  fresh_ = true;
+  cleaned_ = false;
+  exp_ = 0;
+  open_.fill(0);
+}
+
+// Begin a new bring-up, whose clean-up has not been done yet
+void ReceiveMonitor::leave_active() {
+  active_ = false;
+  cleaned_ = false;
+}
+
+void ReceiveMonitor::link_down() { leave_active(); }
+
+// Follow the die's own INITs, which carry its fresh flag and show it is not active
+void ReceiveMonitor::own_word(const Flit &f) {
+  if (!f.init()) return;
+  if (active_) leave_active();
+  if (f.init_fresh()) fresh_ = true;
+}
+
+void ReceiveMonitor::word(const Flit &f, bool crc_ok, uint64_t cycle) {
+  if (!crc_ok || !flit_check(f).empty()) return;
+
+  // Follow bring-up, and clean up at the first good INIT of a fresh one
+  if (f.init()) {
+    if (active_) {
+      if (f.init_cleaned()) return;
+      leave_active();
+    }
+    if (!cleaned_) {
+      cleaned_ = true;
+      if (fresh_ || f.init_fresh()) {
+        CleanUp c;
+        c.cycle = cycle;
+        for (int ch = 0; ch < kChannels; ch++) {
+          c.received_open[ch] = open_[ch] > 0;
+          c.sent_open[ch] = own_->partial_open(ch);
+        }
+        cleanups.push_back(c);
+        open_.fill(0);
+        exp_ = 0;
+      }
+      return;
+    }
+    if (f.init_cleaned()) {
+      active_ = true;
+      fresh_ = false;
+    }
+    return;
+  }
+
+  // Become active on the first NUL or sequenced flit after the clean-up, without taking it
+  if (!active_) {
+    if (cleaned_) {
+      active_ = true;
+      fresh_ = false;
+    }
+    return;
+  }
+  if (f.nul() || f.seq != exp_) return;
+
+  // Take the beats of a flit in sequence
+  accepted++;
+  exp_ = (exp_ + 1) % kSeqMod;
+  for (int i = 0; i < f.n0 + f.n1; i++) {
+    int ch = i < f.n0 ? kChMsg : kChStr;
+    open_[ch] = (f.ends >> i) & 1 ? 0 : open_[ch] + 1;
+  }
+}
+
 // Latency bounds
 
 LatencyBounds latency_bounds(int pa, int qa, int pb, int qb) {

@@ -181,6 +181,39 @@ class WireMonitor {
   std::vector<uint64_t> partial_[kChannels];
 };
 
+// Flits that one die accepts, followed from the words the PHY delivers to it
+class ReceiveMonitor {
+ public:
+  // Open heads at a fresh clean-up, in the receive buffers and on the die's own wire
+  struct CleanUp {
+    uint64_t cycle = 0;
+    std::array<bool, kChannels> received_open{};
+    std::array<bool, kChannels> sent_open{};
+  };
+
+  explicit ReceiveMonitor(const WireMonitor *own) : own_(own) {}
+  void reset();
+  void link_down();
+  void own_word(const Flit &f);
+  void word(const Flit &f, bool crc_ok, uint64_t cycle);
+  bool active() const { return active_; }
+  int exp() const { return exp_; }
+  bool head_open(int ch) const { return open_[ch] > 0; }
+
+  std::vector<CleanUp> cleanups;
+  uint64_t accepted = 0;
+
+ private:
+  void leave_active();
+
+  const WireMonitor *own_;
+  bool active_ = false;
+  bool fresh_ = true;
+  bool cleaned_ = false;
+  int exp_ = 0;
+  std::array<int, kChannels> open_{};
+};
+
 // Uncontended latency bounds in link periods, without the PHY delay
 struct LatencyBounds {
   Rat requirement_ab;

@@ -52,6 +52,7 @@ Bench::Bench(const BenchConfig &cfg, VerilatedContext *ctx) : cfg_(cfg), ctx_(ct
   for (int d = 0; d < kDies; d++) {
     dut_[d] = std::make_unique<Vmh_d2d>(ctx_, d == 0 ? "die_a" : "die_b");
     wire[d] = std::make_unique<mh::WireMonitor>(&model[d][mh::kChMsg], &model[d][mh::kChStr]);
+    received[d] = std::make_unique<mh::ReceiveMonitor>(wire[d].get());
 
     // Place the first hyperperiod at the die's sync phase
     FabricClock &fc = fabric[d];
@@ -267,6 +268,7 @@ void Bench::post_link() {
       in_reset_[d] = true;
       reset_on_[d][kLink] = true;
       resets_applied_[d][kLink]++;
+      received[d]->reset();
       // The ports may accept until the link logic enters reset, at most 2q/p + 4
       // link edges after the edge that samples the request
       link_reset_from_[d] =
@@ -316,11 +318,12 @@ void Bench::post_link() {
   // Take the words registered at this edge onto the wire
   for (int d = 0; d < kDies; d++) phy_capture(d);
 
-  // Deliver words due now
+  // Deliver words due now, and follow what each die accepts at the edge that samples them
   for (int d = 0; d < kDies; d++) {
     Vmh_d2d &t = *dut_[d];
     bool valid = false;
     bool hold = cfg_.phy_hold && !up;
+    if (!up || in_reset_[d] || !t.o_phy_link_en) received[d]->link_down();
     if (!hold && !phy_[d].empty() && phy_[d].front().due <= link_edge_) {
       const PhyWord &w = phy_[d].front();
       for (int k = 0; k < 16; k++) {
@@ -329,6 +332,9 @@ void Bench::post_link() {
             uint32_t(b[0]) | uint32_t(b[1]) << 8 | uint32_t(b[2]) << 16 | uint32_t(b[3]) << 24;
       }
       valid = up;
+      if (valid) {
+        received[d]->word(mh::flit_decode(w.bytes), mh::flit_crc_ok(w.bytes), link_edge_ + 1);
+      }
       if (valid && w.corrupt) crc_bad_received[d]++;
       if (valid && !w.corrupt && w.nak) {
         nak_received[d]++;
@@ -473,6 +479,7 @@ void Bench::phy_capture(int d) {
     fail(prefix + err + "\n  " + mh::flit_str(f));
     return;
   }
+  received[d]->own_word(f);
   bool new_flit = wire[d]->new_flits > new_before;
 
   // Note an INIT that follows active words while the link enable stayed high

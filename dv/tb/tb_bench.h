@@ -232,6 +232,7 @@ class Bench {
   RxPort rx[kDies][mh::kChannels];
   mh::ChannelModel model[kDies][mh::kChannels];
   std::unique_ptr<mh::WireMonitor> wire[kDies];
+  std::unique_ptr<mh::ReceiveMonitor> received[kDies];
   std::vector<LatencySample> latencies;
   FabricClock fabric[kDies];
   std::mt19937_64 rng;
