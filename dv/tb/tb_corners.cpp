@@ -206,28 +206,23 @@ bool test_reset(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
   // Wait for the state the reset must meet
   std::function<bool()> ready;
   std::string what;
-  // The reset is applied at the edge after the check, and a word that the far die has
-  // registered by that edge is still accepted. A head sent D cycles before the check therefore
-  // reaches the far receive buffer, while a tail sent later is still on the PHY, which the
-  // reset empties.
-  std::map<uint64_t, std::array<bool, mh::kChannels>> heads;
-  std::array<bool, mh::kChannels> far_partial{};
-  uint64_t head_age = uint64_t(cfg.delay);
+  // Aim the reset so that the last word the far die takes before the PHY drops is the one
+  // sent D - 1 cycles before the check, and so that the far die has a message of its own open.
+  // Only the aim depends on this timing, because the expected losses come from what the far
+  // die really accepted and sent up to its clean-up.
+  std::map<uint64_t, bool> sent_open;
   bool both_ways = cf.number("split_both", 1) != 0;
   if (when == "split") {
     what = "split messages in flight both ways, one head at the far die";
     ready = [&] {
       note();
       uint64_t now = bench.link_cycle();
-      for (int ch = 0; ch < mh::kChannels; ch++) {
-        heads[now][size_t(ch)] = bench.wire[die]->partial_open(ch);
-      }
+      sent_open[now] = bench.wire[die]->partial_open(mh::kChMsg) ||
+                       bench.wire[die]->partial_open(mh::kChStr);
       bool far_open = !both_ways || bench.wire[far]->partial_open(mh::kChMsg) ||
                       bench.wire[far]->partial_open(mh::kChStr);
-      auto sent = heads.find(now - head_age);
-      if (sent == heads.end() || !far_open || !(sent->second[0] || sent->second[1])) return false;
-      far_partial = sent->second;
-      return true;
+      auto sent = sent_open.find(now + 1 - uint64_t(cfg.delay));
+      return sent != sent_open.end() && sent->second && far_open;
     };
   } else if (when == "far_full") {
     what = "the far die's receive buffer full on both channels";
@@ -270,6 +265,7 @@ bool test_reset(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
   uint64_t fill = uint64_t(cf.number("fill", 0));
   if (fill > 0 && !bench.run_cycles(fill)) return false;
   uint64_t start = bench.link_cycle();
+  size_t far_cleanups = bench.received[far]->cleanups.size();
   uint64_t inits[kDies] = {bench.wire[0]->init_words, bench.wire[1]->init_words};
   int q = bench.fabric[die].q;
   printf("  %s at link cycle %llu, %llu into a hyperperiod of %d\n", what.c_str(),
@@ -356,10 +352,6 @@ bool test_reset(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
     bench.model[far][ch].fix_loss_limit();
   }
 
-  // Note the far die's own messages left open on the wire, whose rest its clean-up drops
-  std::array<bool, mh::kChannels> far_sent_open{};
-  for (int ch = 0; ch < mh::kChannels; ch++) far_sent_open[ch] = bench.wire[far]->partial_open(ch);
-
   // Access every port in the first cycle after the reset; the bench holds the fabric ports
   if (domain != kApb) {
     first_read = bench.apb_results[die].size();
@@ -427,8 +419,13 @@ bool test_reset(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
     }
   }
 
-  // The far die drops at most one unsent rest and one unfinished received message per channel
+  // The far die drops the open head it accepted and the unsent rest of its own open message
   if (domain == kLink) {
+    if (bench.received[far]->cleanups.size() <= far_cleanups) {
+      bench.fail(die_text(far) + " was never seen to clean up after the link reset");
+      return false;
+    }
+    const mh::ReceiveMonitor::CleanUp &clean = bench.received[far]->cleanups[far_cleanups];
     uint32_t lost_msg = 0, lost_str = 0, lost_flits = 0;
     if (!read_counter(bench, far, MH_REG_CNT_LOST_MSG_MSG, "lost messages", lost_msg) ||
         !read_counter(bench, far, MH_REG_CNT_LOST_MSG_STR, "lost stream messages", lost_str) ||
@@ -439,26 +436,38 @@ bool test_reset(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
       bench.fail(die_text(far) + " counted more lost messages than its clean-up can drop");
       return false;
     }
-    if ((far_partial[mh::kChMsg] && lost_msg == 0) || (far_partial[mh::kChStr] && lost_str == 0)) {
+    if ((clean.received_open[mh::kChMsg] && lost_msg == 0) ||
+        (clean.received_open[mh::kChStr] && lost_str == 0)) {
       bench.fail(die_text(far) + " held the head of a message whose end never arrived, and did "
                  "not count it lost");
       return false;
     }
 
-    // Expect exactly the open received head and the open sent message of each channel
+    // Expect exactly one loss per open head, received or sent, at the far die's clean-up
+    const uint32_t lost[mh::kChannels] = {lost_msg, lost_str};
+    printf("  %s cleaned up at link cycle %llu\n", die_text(far).c_str(),
+           (unsigned long long)clean.cycle);
+    for (int ch = 0; ch < mh::kChannels; ch++) {
+      uint32_t expected = uint32_t(clean.received_open[size_t(ch)]) +
+                          uint32_t(clean.sent_open[size_t(ch)]);
+      printf("  %s %s: received head open %d, sent message open %d, lost %u\n",
+             die_text(far).c_str(), kChannelName[ch], int(clean.received_open[size_t(ch)]),
+             int(clean.sent_open[size_t(ch)]), lost[ch]);
+      if (lost[ch] != expected) {
+        bench.fail(die_text(far) + " " + kChannelName[ch] + " counted " +
+                   std::to_string(lost[ch]) + " lost messages, expected " +
+                   std::to_string(expected));
+        return false;
+      }
+    }
     if (when == "split") {
-      const uint32_t lost[mh::kChannels] = {lost_msg, lost_str};
-      for (int ch = 0; ch < mh::kChannels; ch++) {
-        uint32_t expected = uint32_t(far_partial[size_t(ch)]) + uint32_t(far_sent_open[size_t(ch)]);
-        printf("  %s %s: received head open %d, sent message open %d, lost %u\n",
-               die_text(far).c_str(), kChannelName[ch], int(far_partial[size_t(ch)]),
-               int(far_sent_open[size_t(ch)]), lost[ch]);
-        if (lost[ch] != expected) {
-          bench.fail(die_text(far) + " " + kChannelName[ch] + " counted " +
-                     std::to_string(lost[ch]) + " lost messages, expected " +
-                     std::to_string(expected));
-          return false;
-        }
+      // Fail a reset that left the far die no open head, which would check nothing. Whether
+      // its own message is still open at its clean-up depends on flits it sends after the
+      // request, so that half can only be aimed at, and is checked above either way.
+      if (!clean.received_open[mh::kChMsg] && !clean.received_open[mh::kChStr]) {
+        bench.fail("the reset met no split message: " + die_text(far) +
+                   " held no open head at its clean-up");
+        return false;
       }
     }
     if (bench.wire[die]->fresh_rebases == 0 || bench.wire[far]->fresh_rebases == 0) {
