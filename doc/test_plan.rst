@@ -186,7 +186,7 @@ Bring-up and retrain
      - ``top_smoke_1to1``, ``top_bring_up_corrupt_init``
      - ``c_fresh_cleanup``
    * - Clean-up discards outstanding flits and partial messages
-     - ``unit_retry``, ``unit_pack``
+     - ``unit_retry``, ``unit_pack``, ``top_reset_link_split_*``
      - ``c_lost_flits``, ``c_lost_msg``
    * - Late INIT with cleaned = 1 ignored while active
      - ``top_smoke_1to1``
@@ -323,6 +323,18 @@ fabric cycle it drives after an APB reset. A transmit port must not accept
 there after a link or fabric reset, and a receive port must present a message
 unless the fabric-side buffer was reset. An APB read of ID starts in the first
 APB cycle after each reset and must end without PSLVERR.
+
+After a link reset of one die, the lost-message counters of the far die are
+checked against what the far die really accepted. The bench follows the words
+that the PHY delivers to each die and applies the receive rules of the link
+protocol to them. At the far die's first clean-up after the reset it notes, per
+channel, whether the far die held the head of a message whose end had not
+arrived, and whether a message of the far die's own had its first beat sent
+and its rest not. Each of these counts as one lost message, and the counter
+must match exactly. The ``top_reset_link_split_*`` cases aim the reset at an
+open head on the far die and fail if the far die holds none at its clean-up.
+Whether the far die's own message is still open depends on flits that it
+sends after the request, so you will see that half on some seeds only.
 
 The top level carries assertions of the block invariants, on in every test.
 They check that the remote credits never exceed RX_CREDITS, that the credits
