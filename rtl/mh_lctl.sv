@@ -4,7 +4,8 @@ module mh_lctl
   import mh_pkg::*;
 #(
     parameter int unsigned RETRAIN_CYCLES = 64,
-    parameter int unsigned INIT_TIMEOUT   = 1024
+    parameter int unsigned INIT_TIMEOUT   = 1024,
+    parameter int unsigned BRINGUP_QUIET  = 128
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -51,6 +52,7 @@ module mh_lctl
 
   localparam int unsigned QUIET_BITS = unsigned'($clog2(RETRAIN_CYCLES + 1));
   localparam int unsigned SILENT_BITS = unsigned'($clog2(INIT_TIMEOUT + 1));
+  localparam int unsigned DEAF_BITS = unsigned'($clog2(BRINGUP_QUIET + 1));
 
   typedef enum logic [1:0] {
     DRAIN_IDLE,
@@ -78,6 +80,8 @@ module mh_lctl
   logic retrain_nxt;
   logic rx_valid_r;
   logic [SILENT_BITS-1:0] silent_r;
+  logic [DEAF_BITS-1:0] deaf_r;
+  logic rx_open;
   logic init_timeout;
   logic retrain_cause;
   logic good_init;
@@ -100,9 +104,24 @@ module mh_lctl
 
   assign o_rx_valid = rx_valid_r;
 
+  // Ignore every received word for BRINGUP_QUIET cycles after entering INIT. Words
+  // still in flight from the far side's earlier bring-up or active period would
+  // otherwise complete this bring-up, or decide its clean-up, on stale flags.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      deaf_r <= '0;
+    end else if (state_r != LINK_INIT) begin
+      deaf_r <= '0;
+    end else if (!rx_open) begin
+      deaf_r <= deaf_r + 1'b1;
+    end
+  end
+
+  assign rx_open = (state_r != LINK_INIT) || (deaf_r == DEAF_BITS'(BRINGUP_QUIET));
+
   // Received word classes
-  assign good_init  = i_rx_init;
-  assign good_flit  = i_rx_good;
+  assign good_init  = i_rx_init & rx_open;
+  assign good_flit  = i_rx_good & rx_open;
 
   // Count bring-up cycles without a good INIT. A far side that is already active sends
   // only NUL and sequenced flits, which this side ignores before its clean-up, so without
@@ -304,6 +323,7 @@ module mh_lctl
   logic prev_switch_r;
   logic prev_drained_r;
   logic prev_xing_run_r;
+  logic prev_rx_open_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -319,6 +339,7 @@ module mh_lctl
     prev_switch_r     <= o_switch;
     prev_drained_r    <= i_drained && i_ratio_pend;
     prev_xing_run_r   <= i_xing_run;
+    prev_rx_open_r    <= rx_open;
   end
 
   // Legal bring-up transitions
@@ -348,6 +369,32 @@ module mh_lctl
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !prev_valid_r)
     state_r == LINK_RETRAIN && prev_state_r != LINK_RETRAIN |->
       prev_state_r inside {LINK_WAIT_UP, LINK_INIT, LINK_CLEANED, LINK_ACTIVE});
+
+  // Quiet window after every entry to INIT
+  if (INIT_TIMEOUT <= BRINGUP_QUIET) begin : g_quiet_check
+    $error("INIT_TIMEOUT must be longer than BRINGUP_QUIET");
+  end
+
+  a_quiet_from_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !prev_valid_r)
+    state_r == LINK_INIT && prev_state_r != LINK_INIT |-> deaf_r == '0);
+
+  a_quiet_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    deaf_r <= DEAF_BITS'(BRINGUP_QUIET));
+
+  a_quiet_holds_init :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r == LINK_INIT && !rx_open |=> state_r != LINK_CLEANED);
+
+  a_cleaned_after_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !prev_valid_r)
+    state_r == LINK_CLEANED && prev_state_r == LINK_INIT |-> prev_rx_open_r);
+
+  a_quiet_length :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !prev_valid_r)
+    state_r == LINK_INIT && prev_state_r != LINK_INIT |->
+      (state_r != LINK_CLEANED) [* BRINGUP_QUIET + 1]);
 
   // Clean-up at most once per bring-up
   a_clean_once :
