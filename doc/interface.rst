@@ -567,13 +567,12 @@ Bring-up
 
 A side raises ``o_phy_link_en`` when the link-enable register is set, and
 waits for ``i_phy_link_up``. It then sends INIT words until it is active.
-Words received while ``i_phy_link_up`` is low are ignored. A PHY may still
-deliver, after ``i_phy_link_up`` rises again, words that were in flight when it
-fell. They are handled like any other received word, and both sides must still
-become active and stay active.
+Words received while ``i_phy_link_up`` is low are ignored.
 
 #. Each side sends INIT with its fresh flag and cleaned = 0.
-#. On the first good INIT of this bring-up, a side decides whether the
+#. For BRINGUP_QUIET = 128 link cycles after it enters INIT, a side ignores
+   every received word. CRC errors and reserved formats are still reported.
+#. On the first good INIT after the quiet window, a side decides whether the
    bring-up is fresh: it is fresh when either INIT so far carries fresh = 1
    (its own or the far side's). A fresh bring-up cleans up at once (see
    below). The side then sends INIT with cleaned = 1 and its exp_seq.
@@ -587,6 +586,20 @@ A side that receives no good INIT for 1,024 link cycles while in INIT or
 CLEANED retrains. An active side ignores an INIT with cleaned = 1, which is a
 late copy from the same bring-up, and retrains on an INIT with cleaned = 0, which shows that the
 far side has started a new bring-up.
+
+The quiet window drains the words that the far side sent before it received
+this side's first INIT: words from the far side's earlier bring-up or active
+period, and words that the PHY held across a link drop. Without it, a side
+that enters INIT can go active within a few cycles on the far side's old INITs
+and NULs, or decide its clean-up from a fresh flag that is no longer true.
+The INITs that it sent meanwhile then reach the far side after the far side
+went active in the same way, restart it, and the two sides keep restarting
+each other. Words arrive in order, so the window is long enough when it
+exceeds the round trip from this side's first INIT to the far side's answer,
+about 2D + 6 link cycles, which is 70 at the largest PHY delay for which
+correctness is specified. The rest of the window covers a few corrupted
+INITs. A PHY that holds words across a drop must deliver them within D link
+cycles of raising ``i_phy_link_up`` again, in their original order.
 
 The clean-up of a fresh bring-up is done once per bring-up:
 
@@ -614,9 +627,12 @@ bring-up. Its causes are a fall of ``i_phy_link_up``, a software request, a
 protocol error and the replay limit. They act in the INIT, CLEANED and ACTIVE
 states. In WAIT_UP only a software request retrains, and in DOWN and RETRAIN
 none does. An INIT with cleaned = 0 received while active sends the link back
-to INIT without dropping ``o_phy_link_en``, and counts as a retrain. Flits waiting for replay survive a
-retrain unless the next bring-up is fresh. Nothing sequenced is sent while the
-link is not active.
+to INIT without dropping ``o_phy_link_en``, and counts as a retrain. The quiet
+window applies to this restart as well, so a restart takes at least
+BRINGUP_QUIET link cycles, and the far side, which restarts on this side's
+INIT, takes as long again. Flits waiting for replay survive a retrain unless
+the next bring-up is fresh. Nothing sequenced is sent while the link is not
+active.
 
 
 Model-checked rules
