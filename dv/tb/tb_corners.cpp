@@ -888,7 +888,7 @@ bool test_held_words(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
     }
   }
 
-  // Expect the held words delivered and an INIT restart that they caused
+  // Expect the held words delivered inside the quiet window, so they restart nothing
   uint64_t held = bench.held_received[0] + bench.held_received[1];
   uint64_t restarts = bench.init_restarts[0] + bench.init_restarts[1];
   printf("  held words delivered after the drop %llu, INIT restarts %llu\n",
@@ -897,8 +897,9 @@ bool test_held_words(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
     bench.fail("no held word was delivered after the PHY link came back");
     return false;
   }
-  if (restarts == 0) {
-    bench.fail("no die went from active back to INIT with its link enable held high");
+  if (restarts != 0) {
+    bench.fail("words held across the drop restarted bring-up " + std::to_string(restarts) +
+               " times");
     return false;
   }
 
