@@ -744,11 +744,18 @@ bool test_latency_table(const CaseFile &cf, const BenchConfig &base) {
 bool test_retrain(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
   std::string cause = cf.get("retrain_cause", "software");
   bool software = cause == "software";
-  if (!software && cause != "reserved_fmt") {
+  bool restart = cause == "init_restart";
+  if (!software && !restart && cause != "reserved_fmt") {
     bench.fail("unknown retrain cause " + cause);
     return false;
   }
-  int die = cf.get("retrain_die", "a") == "b" ? 1 : 0;
+  std::string target = cf.get("retrain_die", "a");
+  bool both = target == "both";
+  if (both && !restart) {
+    bench.fail("only an INIT restart can be caused on both dies");
+    return false;
+  }
+  int die = target == "b" ? 1 : 0;
   if (!bring_up(bench) || !apply_traffic(cf, bench)) return false;
   if (!bench.run_cycles(uint64_t(cf.number("retrain_after", 1500)))) return false;
 
@@ -765,6 +772,15 @@ bool test_retrain(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
     printf("  %s CTRL.RETRAIN written at link cycle %llu\n", die_text(die).c_str(),
            (unsigned long long)cause_cycle);
     if (!write_reg(bench, die, MH_REG_CTRL, ctrl | MH_CTRL_RETRAIN_MASK)) return false;
+  } else if (restart) {
+    // Stand in for a far side that has started a new bring-up: INIT, fresh = 0, cleaned = 0
+    uint8_t bytes[mh::kFlitBytes] = {};
+    bytes[0] = uint8_t(7 << 3 | 6);
+    uint32_t crc = mh::flit_crc(bytes);
+    for (int b = 0; b < 4; b++) bytes[60 + b] = uint8_t(crc >> (8 * b));
+    for (int d = 0; d < kDies; d++) {
+      if (both || d == die) bench.inject_word(d, bytes);
+    }
   } else {
     uint8_t bytes[mh::kFlitBytes] = {};
     bytes[0] = uint8_t(5 << 3 | 5);
@@ -786,6 +802,7 @@ bool test_retrain(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
   printf("  link back at link cycle %llu, %llu link cycles after the cause\n",
          (unsigned long long)bench.link_cycle(),
          (unsigned long long)(bench.link_cycle() - cause_cycle));
+  uint64_t settled[kDies] = {bench.init_restarts[0], bench.init_restarts[1]};
 
   // Keep traffic going, then drain
   if (!bench.run_cycles(uint64_t(cf.number("cycles", 4000)))) return false;
@@ -817,9 +834,27 @@ bool test_retrain(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
     return false;
   }
 
+  // Expect an INIT restart of both dies without a link-enable drop, and none once they are back
+  if (restart) {
+    for (int d = 0; d < kDies; d++) {
+      uint64_t later = bench.init_restarts[d] - settled[d];
+      printf("  %s INIT restarts %llu, link-enable drops %llu\n", die_text(d).c_str(),
+             (unsigned long long)bench.init_restarts[d], (unsigned long long)bench.link_en_falls[d]);
+      if (later != 0) {
+        bench.fail(die_text(d) + " restarted bring-up " + std::to_string(later) +
+                   " times after both dies were active again");
+        return false;
+      }
+      if (!expect_value(bench, d, "INIT restarts", bench.init_restarts[d], 1) ||
+          !expect_value(bench, d, "link-enable drops", bench.link_en_falls[d], 0)) {
+        return false;
+      }
+    }
+  }
+
   // Expect the protocol error on the receiving die only, or on neither
   for (int d = 0; d < kDies; d++) {
-    bool hit = !software && d == die;
+    bool hit = !software && !restart && d == die;
     uint32_t proto = 0, errors = 0;
     if (!read_counter(bench, d, MH_REG_CNT_PROTO_ERR, "protocol errors", proto) ||
         !read_reg(bench, d, MH_REG_ERR_STATUS, errors)) {
