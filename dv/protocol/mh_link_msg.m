@@ -2,12 +2,23 @@
 --
 -- Scaled sizes: SEQ_MOD = 4 with a window of 3, gap distance 1 and duplicate
 -- distances 2 .. 3 (64, 63, 1 .. 31 and 32 .. 63 in the design), a one-message
--- receive buffer and transmit queue, two messages each way, and channels one
--- word deep. A run allows CORRUPT_MAX corrupted words and LINK_FAULT_MAX link
--- resets or drops. Left out: the second channel and split messages, ratio
--- changes and the crossings, timer values (the replay timeout fires only when
--- both directions are empty), and a PHY that brings the ends up at different
--- times.
+-- receive buffer and transmit queue, MSGS messages each way, and channels
+-- CHAN_DEPTH words deep. A run allows CORRUPT_MAX corrupted words and
+-- LINK_FAULT_MAX link resets or drops. A PHY drop may flush the channels or,
+-- with HOLD_WORDS, hold their words until the link is up again, and a reset
+-- always flushes them. START_FRESH = false starts both ends with valid link
+-- state and allows no reset, so that no clean-up ever takes place. QUIET_WINDOW
+-- selects the bring-up rules. Left out: the second channel and
+-- split messages, ratio changes and the crossings, timer values (the replay
+-- timeout fires only when both directions are empty), and a PHY that brings
+-- the ends up at different times.
+--
+-- The quiet window after entering INIT has no timer here. Its length is
+-- modelled by when it may end: once the far side has received an INIT of this
+-- bring-up and every word in flight towards this side was sent after that.
+-- Each word carries two checker bits for this, stale (its sender had not yet
+-- received an INIT of the receiver's current bring-up) and old (its sender has
+-- since started a new bring-up).
 
 const
   SEQ_MOD: 4;
@@ -20,6 +31,11 @@ const
   REPLAY_LIMIT: 1;
   CORRUPT_MAX: 1;
   LINK_FAULT_MAX: 1;
+  HOLD_WORDS: true;
+  START_FRESH: true;
+  QUIET_WINDOW: true;
+  STALE_CHECKS: true;
+  RESTART_MAX: 3;
 
 type
   side_t: scalarset(2);
@@ -41,6 +57,8 @@ type
     fresh: boolean;
     cleaned: boolean;
     exp: seq_t;
+    stale: boolean;
+    old: boolean;
   end;
 
   entry_t: record
@@ -52,6 +70,7 @@ type
   end_t: record
     state: state_t;
     link_en: boolean;
+    quiet: boolean;
     fresh: boolean;
     clean_req: boolean;
     far_exp: seq_t;
@@ -87,6 +106,8 @@ var
   lossable: array [side_t] of array [msg_t] of boolean;
   corrupt_left: 0..CORRUPT_MAX;
   link_faults_left: 0..LINK_FAULT_MAX;
+  heard: array [side_t] of boolean;
+  restarts: 0..RESTART_MAX;
 
 function other(s: side_t): side_t;
 begin
@@ -149,23 +170,55 @@ begin
 end;
 
 -- Drop the PHY link and send every side that was up into retrain
-procedure link_down();
+procedure link_down(hold: boolean);
 begin
   phy_up := false;
-  flush();
+  if !hold then
+    flush();
+  end;
   for s: side_t do
     if ends[s].state = INIT | ends[s].state = CLEANED | ends[s].state = ACTIVE then
       ends[s].state := RETRAIN;
       ends[s].link_en := false;
     end;
+    ends[s].quiet := false;
   end;
+end;
+
+-- Enter INIT, so that every word already on its way in is stale and every word
+-- already on its way out is old
+procedure enter_init(s: side_t);
+begin
+  ends[s].state := INIT;
+  ends[s].quiet := QUIET_WINDOW;
+  heard[s] := false;
+  for i: 0..CHAN_DEPTH-1 do
+    if i < chan[other(s)].count then
+      chan[other(s)].word[i].stale := true;
+    end;
+    if i < chan[s].count then
+      chan[s].word[i].old := true;
+    end;
+  end;
+end;
+
+-- Restart bring-up on an INIT marked not cleaned, keeping the link enable
+procedure restart(s: side_t);
+begin
+  if restarts = RESTART_MAX then
+    error "INIT restarts without end";
+  end;
+  restarts := restarts + 1;
+  ends[s].in_episode := false;
+  ends[s].nak_due := false;
+  enter_init(s);
 end;
 
 -- Start a go-back-N replay from acked + 1
 procedure start_replay(s: side_t);
 begin
   if ends[s].replay_count = REPLAY_LIMIT then
-    link_down();
+    link_down(false);
   else
     ends[s].replay_count := ends[s].replay_count + 1;
     ends[s].replay_ptr := seq_add(ends[s].acked, 1);
@@ -273,6 +326,7 @@ procedure reset_end(s: side_t);
 begin
   ends[s].state := DOWN;
   ends[s].link_en := false;
+  ends[s].quiet := false;
   ends[s].fresh := true;
   undefine ends[s].clean_req;
   undefine ends[s].far_exp;
@@ -340,6 +394,26 @@ begin
   end;
   chan[other(s)].count := chan[other(s)].count - 1;
 
+  -- Note that the far side has heard this bring-up
+  if w.kind = W_INIT & !w.old then
+    heard[other(s)] := true;
+  end;
+
+  -- Discard every word in the quiet window
+  if ends[s].quiet then
+    return;
+  end;
+
+  -- Stale words must never decide a clean-up or complete a bring-up
+  if STALE_CHECKS & w.kind != W_BAD & w.stale then
+    if ends[s].state = INIT & w.kind = W_INIT then
+      error "clean-up decided from a stale INIT";
+    end;
+    if ends[s].state = CLEANED & (w.kind = W_NUL | w.kind = W_SEQ | (w.kind = W_INIT & w.cleaned)) then
+      error "bring-up completed by a stale word";
+    end;
+  end;
+
   switch ends[s].state
   case INIT:
     if w.kind = W_INIT then
@@ -368,7 +442,7 @@ begin
       nak_episode(s);
     case W_INIT:
       if !w.cleaned then
-        link_down();
+        restart(s);
       end;
     case W_NUL, W_SEQ:
       rx_flit(s, w);
@@ -383,6 +457,8 @@ end;
 procedure send(s: side_t; w: word_t);
 begin
   chan[s].word[chan[s].count] := w;
+  chan[s].word[chan[s].count].stale := !heard[other(s)];
+  chan[s].word[chan[s].count].old := false;
   chan[s].count := chan[s].count + 1;
 end;
 
@@ -462,6 +538,7 @@ begin
     produced[s] := 0;
     delivered[s] := 0;
     reset_end(s);
+    ends[s].fresh := START_FRESH;
     for i: msg_t do
       lossable[s][i] := false;
     end;
@@ -470,6 +547,10 @@ begin
   flush();
   corrupt_left := CORRUPT_MAX;
   link_faults_left := LINK_FAULT_MAX;
+  for s: side_t do
+    heard[s] := false;
+  end;
+  restarts := 0;
 end;
 
 ruleset s: side_t do
@@ -490,7 +571,7 @@ ruleset s: side_t do
   end;
 
   rule "receive"
-    chan[other(s)].count > 0
+    phy_up & chan[other(s)].count > 0
   ==>
   begin
     receive(s);
@@ -499,10 +580,27 @@ ruleset s: side_t do
   rule "corrupt"
     corrupt_left > 0 & chan[s].count > 0 & chan[s].word[0].kind != W_BAD
   ==>
+  var
+    stale: boolean;
+    old: boolean;
   begin
     corrupt_left := corrupt_left - 1;
+    stale := chan[s].word[0].stale;
+    old := chan[s].word[0].old;
     undefine chan[s].word[0];
     chan[s].word[0].kind := W_BAD;
+    chan[s].word[0].stale := stale;
+    chan[s].word[0].old := old;
+  end;
+
+  rule "quiet window ends"
+    ends[s].quiet & heard[s] &
+    forall i: 0..CHAN_DEPTH-1 do
+      i >= chan[other(s)].count | !chan[other(s)].word[i].stale
+    end
+  ==>
+  begin
+    ends[s].quiet := false;
   end;
 
   rule "replay timeout"
@@ -514,14 +612,14 @@ ruleset s: side_t do
   end;
 
   rule "link reset"
-    link_faults_left > 0
+    link_faults_left > 0 & START_FRESH
   ==>
   begin
     link_faults_left := link_faults_left - 1;
     mark_lossable(s);
     reset_end(s);
     if phy_up then
-      link_down();
+      link_down(false);
     end;
   end;
 
@@ -571,16 +669,18 @@ rule "phy up"
 begin
   phy_up := true;
   for s: side_t do
-    ends[s].state := INIT;
+    enter_init(s);
   end;
 end;
 
-rule "phy drop"
-  link_faults_left > 0 & phy_up
-==>
-begin
-  link_faults_left := link_faults_left - 1;
-  link_down();
+ruleset hold: boolean do
+  rule "phy drop"
+    link_faults_left > 0 & phy_up & (HOLD_WORDS | !hold)
+  ==>
+  begin
+    link_faults_left := link_faults_left - 1;
+    link_down(hold);
+  end;
 end;
 
 rule "errors stop"
@@ -623,6 +723,11 @@ cover "drop possible while one end sends and the other is cleaned and fresh"
   exists s: side_t do
     ends[s].state = ACTIVE & outstanding(s) > 0 &
     ends[other(s)].state = CLEANED & ends[other(s)].fresh
+  end;
+
+cover "stale word arriving in the quiet window"
+  exists s: side_t do
+    phy_up & ends[s].quiet & chan[other(s)].count > 0 & chan[other(s)].word[0].stale
   end;
 
 cover "clean-up with undelivered messages in the receive buffer"

@@ -19,28 +19,39 @@ for tool in rumur cc timeout; do
   fi
 done
 
-# Write one configuration of a model with its budget and property set
+# Write one configuration of a model: its property set, then constants to override
 make_variant() {
-  local src=$1 dst=$2 corrupt=$3 link=$4 props=$5
-  sed -e "s/^  CORRUPT_MAX: .*/  CORRUPT_MAX: $corrupt;/" \
-      -e "s/^  LINK_FAULT_MAX: .*/  LINK_FAULT_MAX: $link;/" "$src" > "$dst.tmp"
+  local src=$1 dst=$2 props=$3
+  shift 3
+  cp "$src" "$dst.tmp"
+  local setting key value
+  for setting in "$@"; do
+    key=${setting%%=*}
+    value=${setting#*=}
+    if ! grep -q "^  $key: " "$dst.tmp"; then
+      echo "model: FAIL, $src has no constant $key"
+      exit 1
+    fi
+    sed -i -e "s/^  $key: .*/  $key: $value;/" "$dst.tmp"
+  done
   case $props in
+    safety)
+      sed -e '/^-- Bring-up cases that must be reachable/,$d' "$dst.tmp" > "$dst" ;;
     safety-cover)
       sed -e '/^-- Progress once faults stop/,$d' "$dst.tmp" > "$dst" ;;
     safety-liveness)
       sed -e '/^-- Bring-up cases that must be reachable/,/^-- Progress once faults stop/{/^-- Progress/!d}' \
         "$dst.tmp" > "$dst" ;;
-    all)
-      cp "$dst.tmp" "$dst" ;;
   esac
   rm -f "$dst.tmp"
 }
 
-# Build and run one verifier, then judge its summary
+# Build and run one verifier, then judge its summary. With an expected error the
+# run passes only when the verifier reports exactly that error.
 status=0
 summary=()
 run_check() {
-  local name=$1 model=$2 expect_live=$3 expect_cover=$4
+  local name=$1 model=$2 expect_live=$3 expect_cover=$4 expect_error=${5:-}
   local c="$out/$name.c" bin="$out/$name" log="$out/$name.log"
   echo "model: $name, generating and compiling"
   if ! rumur --quiet --colour off --deadlock-detection off --threads "$threads" \
@@ -65,6 +76,16 @@ run_check() {
   local verdict=PASS reason=""
   if [ "$rc" -eq 124 ]; then
     verdict=FAIL; reason="timed out"
+  elif [ -n "$expect_error" ]; then
+    if grep -q 'No error found' "$log"; then
+      verdict=FAIL; reason="the expected error \"$expect_error\" was not found"
+    elif ! grep -q "^[[:space:]]*$expect_error\$" "$log"; then
+      verdict=FAIL; reason="a different error was reported, see $log"
+    elif [ -z "$states" ]; then
+      verdict=FAIL; reason="no state count in the log"
+    else
+      reason="found \"$expect_error\" as expected"
+    fi
   elif [ "$rc" -ne 0 ] || ! grep -q 'No error found' "$log"; then
     verdict=FAIL; reason="errors reported, see $log"
   elif [ -z "$states" ]; then
@@ -80,17 +101,36 @@ run_check() {
   summary+=("$name $verdict ${states:-?} states $((end - start))s")
 }
 
-# Message model, two faults with the bring-up covers
-make_variant "$here/mh_link_msg.m" "$out/msg_faults.m" 1 1 safety-cover
-run_check msg_faults "$out/msg_faults.m" no 5
+# Message model, two faults with held words and the bring-up covers
+msg=$here/mh_link_msg.m
+make_variant "$msg" "$out/msg_faults.m" safety-cover CORRUPT_MAX=1 LINK_FAULT_MAX=1 MSGS=1
+run_check msg_faults "$out/msg_faults.m" no 6
+
+# Message model, order of two messages each way with one corruption
+make_variant "$msg" "$out/msg_order.m" safety CORRUPT_MAX=1 LINK_FAULT_MAX=0 MSGS=2
+run_check msg_order "$out/msg_order.m" no 0
+
+# Message model, words in flight across restarts and held across a drop
+make_variant "$msg" "$out/msg_deep.m" safety CORRUPT_MAX=0 LINK_FAULT_MAX=1 MSGS=1 CHAN_DEPTH=2
+run_check msg_deep "$out/msg_deep.m" no 0
 
 # Message model, progress after one corruption
-make_variant "$here/mh_link_msg.m" "$out/msg_live_corrupt.m" 1 0 safety-liveness
+make_variant "$msg" "$out/msg_live_corrupt.m" safety-liveness CORRUPT_MAX=1 LINK_FAULT_MAX=0 MSGS=1
 run_check msg_live_corrupt "$out/msg_live_corrupt.m" yes 0
 
 # Message model, progress after one reset or link drop
-make_variant "$here/mh_link_msg.m" "$out/msg_live_link.m" 0 1 safety-liveness
+make_variant "$msg" "$out/msg_live_link.m" safety-liveness CORRUPT_MAX=0 LINK_FAULT_MAX=1 MSGS=1
 run_check msg_live_link "$out/msg_live_link.m" yes 0
+
+# Message model without the quiet window, which must show a stale clean-up decision
+make_variant "$msg" "$out/msg_no_quiet_stale.m" safety CORRUPT_MAX=0 LINK_FAULT_MAX=1 \
+  CHAN_DEPTH=2 QUIET_WINDOW=false
+run_check msg_no_quiet_stale "$out/msg_no_quiet_stale.m" no 0 "clean-up decided from a stale INIT"
+
+# Message model without the quiet window or clean-ups, which must show the restart livelock
+make_variant "$msg" "$out/msg_no_quiet_restart.m" safety CORRUPT_MAX=0 LINK_FAULT_MAX=1 \
+  CHAN_DEPTH=2 QUIET_WINDOW=false STALE_CHECKS=false START_FRESH=false
+run_check msg_no_quiet_restart "$out/msg_no_quiet_restart.m" no 0 "INIT restarts without end"
 
 # Pipeline model with its covers and progress
 cp "$here/mh_link_pipe.m" "$out/pipe.m"
