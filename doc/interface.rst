@@ -583,9 +583,10 @@ Words received while ``i_phy_link_up`` is low are ignored.
    bring-up, it replays its outstanding flits from the far side's exp_seq.
 
 A side that receives no good INIT for 1,024 link cycles while in INIT or
-CLEANED retrains. An active side ignores an INIT with cleaned = 1, which is a
-late copy from the same bring-up, and retrains on an INIT with cleaned = 0, which shows that the
-far side has started a new bring-up.
+CLEANED retrains. The INITs that it ignores in the quiet window do not count.
+An active side ignores an INIT with cleaned = 1, which is a late copy from
+the same bring-up, and retrains on an INIT with cleaned = 0, which shows that
+the far side has started a new bring-up.
 
 The quiet window drains the words that the far side sent before it received
 this side's first INIT: words from the far side's earlier bring-up or active
@@ -598,8 +599,8 @@ each other. Words arrive in order, so the window is long enough when it
 exceeds the round trip from this side's first INIT to the far side's answer,
 about 2D + 6 link cycles, which is 70 at the largest PHY delay for which
 correctness is specified. The rest of the window covers a few corrupted
-INITs. A PHY that holds words across a drop must deliver them within D link
-cycles of raising ``i_phy_link_up`` again, in their original order.
+INITs. A PHY that holds words across a drop must deliver them in order within
+D link cycles of raising ``i_phy_link_up`` again.
 
 The clean-up of a fresh bring-up is done once per bring-up:
 
@@ -628,9 +629,8 @@ protocol error and the replay limit. They act in the INIT, CLEANED and ACTIVE
 states. In WAIT_UP only a software request retrains, and in DOWN and RETRAIN
 none does. An INIT with cleaned = 0 received while active sends the link back
 to INIT without dropping ``o_phy_link_en``, and counts as a retrain. The quiet
-window applies to this restart as well, so a restart takes at least
-BRINGUP_QUIET link cycles, and the far side, which restarts on this side's
-INIT, takes as long again. Flits waiting for replay survive a retrain unless
+window applies to this restart as well, so the link is back no sooner than
+BRINGUP_QUIET link cycles plus a round trip later. Flits waiting for replay survive a retrain unless
 the next bring-up is fresh. Nothing sequenced is sent while the link is not
 active.
 
@@ -643,13 +643,28 @@ two rumur models before the retry and link-control RTL was written (``make
 model``, outside CI). The message model has two link ends over two lossy
 channels, with sequence numbers modulo 4, a window of 3, a receive buffer of a
 few one-beat messages, at most one corrupted word and at most one link-domain
-reset or PHY link drop per run. The pipeline model follows the transmit and
+reset or PHY link drop per run. Words stay in flight across an INIT restart,
+and a PHY link drop either flushes the channels or holds their words until
+the link is up again. The pipeline model follows the transmit and
 receive pipeline cycle by cycle (credit spend at the flit body, sequence number
 and replay-buffer write at the transmit word, acceptance with credit and ack
 application at the check stage). Both check delivery exactly once and in order,
 credits that never exceed the receive buffer, acks inside the window, and that
 no state meets a word it does not expect. Liveness is checked as "from every
 reachable state, all messages can be delivered once faults stop".
+
+The message model has no timer for the quiet window. It lets the window end
+at any point after the far side has received an INIT of the current bring-up
+and every word still in flight towards this side was sent after that, which
+is what the window's length provides within the specified PHY delay. A word
+sent before its sender had received an INIT of the receiver's current
+bring-up is stale. The model checks that a stale word never decides a
+clean-up and never completes a bring-up, and it reports a livelock when a run
+has more than three INIT restarts. ``make model`` also runs the model without
+the quiet window and passes only if both failures are found: a clean-up
+decided from a stale INIT, and, with both sides starting from valid link
+state and one PHY link drop that holds its words, two sides that restart each
+other without end.
 
 The rules below were settled while writing the models.
 
@@ -669,17 +684,45 @@ The rules below were settled while writing the models.
   returns them. The flits it discards in a later fresh bring-up carry only
   credit returns, which the clean-up restores, so no message is lost when the
   link drops during bring-up after one side went active.
-- The first good INIT of a bring-up moves a side from INIT to CLEANED, even
-  when it is marked cleaned, and a CLEANED side ignores INITs marked not
-  cleaned.
+- The first good INIT after the quiet window moves a side from INIT to
+  CLEANED, even when it is marked cleaned, and a CLEANED side ignores INITs
+  marked not cleaned.
+- Without the quiet window, a stale INIT with fresh = 1 makes one side clean
+  up on its own, which loses the far side's replay state, and stale INITs and
+  NULs complete a restarted bring-up at once, which gives the restart
+  livelock. A bring-up tag in INIT that the far side echoes needs no delay
+  limit for INITs, but NULs carry no tag and the INIT format would change, so
+  the timed window was chosen.
 
 The models leave out split messages, the crossings and ratio changes, more
-than one fault of each kind in one run, and liveness with two faults (about 20
-minutes at the current size). The message model's channels are one word deep
-and its replay limit is 1. The pipeline model corrupts only one direction and
-has a PHY delay of one cycle. An active side receiving an INIT marked not
-cleaned is unreachable in both models, because every drop flushes the
-channels.
+than one fault of each kind in one run, and liveness with two faults. The
+message model's replay limit is 1. To decide within the five-minute limit,
+its runs are cut as follows:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Run
+     - Size and faults
+   * - faults, with covers
+     - one message each way, channels one word deep, one corruption and one
+       reset or drop
+   * - order
+     - two messages each way, channels one word deep, one corruption
+   * - deep
+     - one message each way, channels two words deep, one reset or drop
+   * - progress
+     - one message each way, channels one word deep, one corruption or one
+       reset or drop
+
+Delivery order is therefore checked only with one corruption and no link
+fault, and progress only with one-word channels. A run with two messages each
+way, two-word channels and both faults did not decide within five minutes.
+The livelock check counts INIT restarts and does not search for cycles, so a
+livelock made of retrains that drop the link enable would not be reported.
+The pipeline model
+corrupts only one direction and has a PHY delay of one cycle.
 
 The register crossing has a third rumur model, run by ``make model``. It
 follows both domains edge by edge in any order, lets every synchronized bit
