@@ -145,6 +145,5 @@ These are pre-placement figures without wire delay. No layout has been run.
 | Register-crossing model undecided | `make model` does not decide the register crossing handshake at its six flush steps within five minutes, so that check fails. At four steps it finds the known failure. |
 | Power-up outputs | Until the first link reset has taken effect (at most floor(2q/p) + 4 link cycles), the link-domain outputs other than `o_ratio_load` come from unreset logic. |
 | `unit_retry_nak_timeout` and `top_nak_timeout_7_8` fail | A NAK that arrives in the cycle in which the replay timeout expires starts one replay from the NAK's ack + 1, as specified, but the retry unit also raises its timeout event, so TIMEOUT counts a replay that the specification counts as a NAK replay only. |
-| `top_held_words_drop` fails | With a PHY that delivers the words held across a link drop, both dies go active on words of the earlier bring-up and then restart on each other's INIT marked not cleaned, every D + 3 link cycles, to the end of the test. Messages still arrive once and in order. The restarts appear to follow the specification's bring-up rules, so the rules may need to change as well as the RTL. |
 | Layout | `make pnr` is not written, and the design (about 204,000 cells) is past the flow's 40,000-cell limit for one run. |
 | Synthesis figures | The figures above come from an earlier revision of the RTL. |
