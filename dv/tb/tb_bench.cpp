@@ -720,26 +720,8 @@ void Bench::post_fabric(int d) {
   Vmh_d2d &t = *dut_[d];
   check_fabric_outputs(d);
 
-  // Apply a requested fabric reset
-  if (reset_request_[d][kFabric]) {
-    reset_request_[d][kFabric] = false;
-    reset_on_[d][kFabric] = true;
-    resets_applied_[d][kFabric]++;
-    t.i_fab_rst_n = 0;
-    printf("  die %s fabric reset at link cycle %llu until %llu\n", kDieName[d],
-           (unsigned long long)link_edge_, (unsigned long long)reset_until_[d][kFabric]);
-  }
-
   // Hold an access on every port through the reset, so the first edge out of it sees one
-  if (reset_on_[d][kFabric]) {
-    if (link_edge_ >= reset_until_[d][kFabric]) {
-      t.i_fab_rst_n = 1;
-      reset_on_[d][kFabric] = false;
-      if (resets_applied_[d][kFabric] > 0) {
-        printf("  die %s fabric reset released at link cycle %llu\n", kDieName[d],
-               (unsigned long long)link_edge_);
-      }
-    }
+  auto hold_ports = [&] {
     for (int ch = 0; ch < mh::kChannels; ch++) {
       TxPort &tp = tx[d][ch];
       if (!tp.valid && tp.cfg.enabled && tp.count < tp.cfg.limit) {
@@ -751,6 +733,17 @@ void Bench::post_fabric(int d) {
     }
     t.i_msg_rx_ready = rx[d][mh::kChMsg].ready;
     t.i_axis_rx_tready = rx[d][mh::kChStr].ready;
+  };
+  if (reset_on_[d][kFabric]) {
+    if (link_edge_ >= reset_until_[d][kFabric]) {
+      t.i_fab_rst_n = 1;
+      reset_on_[d][kFabric] = false;
+      if (resets_applied_[d][kFabric] > 0) {
+        printf("  die %s fabric reset released at link cycle %llu\n", kDieName[d],
+               (unsigned long long)link_edge_);
+      }
+    }
+    hold_ports();
     return;
   }
 
@@ -834,6 +827,19 @@ void Bench::post_fabric(int d) {
     } else {
       t.i_axis_rx_tready = rp.ready;
     }
+  }
+
+  // Apply a requested fabric reset only now, because this edge still sampled the reset high
+  // and its transfers must be recorded first
+  if (reset_request_[d][kFabric]) {
+    reset_request_[d][kFabric] = false;
+    reset_on_[d][kFabric] = true;
+    resets_applied_[d][kFabric]++;
+    t.i_fab_rst_n = 0;
+    printf("  die %s fabric reset at link cycle %llu until %llu\n", kDieName[d],
+           (unsigned long long)link_edge_, (unsigned long long)reset_until_[d][kFabric]);
+    hold_ports();
+    return;
   }
 
   // Offer on every port at the next edge when it is the first one after an awaited reset
