@@ -1,0 +1,287 @@
+#!/usr/bin/env python3
+# Random soak of the two-die testbench (usage: dv/tests/soak.py [runs] [first seed] [jobs])
+
+import math
+import os
+import random
+import re
+import subprocess
+import sys
+import time
+from concurrent.futures import ThreadPoolExecutor
+
+ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
+BINARY = os.path.join(ROOT, "build", "verif", "obj", "mh_tb_top")
+OUT = os.path.join(ROOT, "build", "soak")
+
+# Ratios every soak must meet, on top of random ones
+NAMED_RATIOS = [(1, 1), (1, 4), (31, 32), (8, 31), (1, 2), (7, 8)]
+VALID_RATIOS = [(p, q) for q in range(1, 33) for p in range(1, q + 1)
+                if math.gcd(p, q) == 1 and 4 * p >= q]
+CORRUPT_RATES = ["0", "1/1000", "1/100", "1/30"]
+KINDS = ["traffic"] * 4 + ["corrupt"] * 2 + ["ratio_change"] * 2 + ["reset"] * 3 + \
+        ["reset_full", "sync", "retrain"]
+
+
+def pick_ratio(rng):
+    p, q = rng.choice(NAMED_RATIOS) if rng.random() < 0.5 else rng.choice(VALID_RATIOS)
+    return p, q
+
+
+def ratio_text(ratio):
+    return "%d/%d" % ratio
+
+
+def length_range(rng, low=0):
+    first = rng.randint(low, 3)
+    return "%d-%d" % (first, rng.randint(first, 3))
+
+
+# Draw the settings shared by every kind
+def base_settings(rng, name, kind, seed):
+    ratio_a, ratio_b = pick_ratio(rng), pick_ratio(rng)
+    keys = {
+        "name": name,
+        "test": kind,
+        "ratio_a": ratio_text(ratio_a),
+        "ratio_b": ratio_text(ratio_b),
+        "phase_a": rng.randrange(ratio_a[1]),
+        "phase_b": rng.randrange(ratio_b[1]),
+        "delay": rng.randint(0, 32),
+        "seed": seed,
+    }
+    return keys
+
+
+# Draw port traffic, with backpressure when asked
+def traffic_settings(rng, keys, low_rate=0.1, low_ready=0.2, backpressure=True, min_len=0):
+    for port in ("msg", "axis"):
+        keys[port + ".rate"] = round(rng.uniform(low_rate, 1.0), 2) if rng.random() < 0.7 else 1
+        keys[port + ".len"] = length_range(rng, min_len)
+        if backpressure and rng.random() < 0.5:
+            keys[port + ".ready"] = round(rng.uniform(low_ready, 1.0), 2)
+    if rng.random() < 0.6:
+        keys["axis.sparse"] = round(rng.uniform(0, 0.5), 2)
+        keys["axis.null"] = round(rng.uniform(0, 0.15), 2)
+        keys["axis.last"] = round(rng.uniform(0, 0.6), 2)
+
+    # Give one die its own rates now and then
+    if backpressure and rng.random() < 0.3:
+        die = rng.choice("ab")
+        port = rng.choice(("msg", "axis"))
+        keys["%s.%s.ready" % (die, port)] = round(rng.uniform(low_ready, 1.0), 2)
+
+
+def weight_settings(rng, keys):
+    for die in "ab":
+        if rng.random() < 0.5:
+            keys["weights_" + die] = "%d %d" % (rng.randint(0, 15), rng.randint(0, 15))
+
+
+def make_traffic(rng, keys, corrupt):
+    keys["cycles"] = rng.randint(3000, 15000)
+    low_latency = not corrupt and rng.random() < 0.3
+    traffic_settings(rng, keys)
+    weight_settings(rng, keys)
+    if corrupt:
+        keys["corrupt_rate"] = rng.choice(CORRUPT_RATES[1:])
+    elif rng.random() < 0.2:
+        keys["corrupt_rate"] = "0"
+
+    # Keep low-latency messages uncontended, as the bound assumes
+    if low_latency:
+        keys["msg.rate"] = round(rng.uniform(0.02, 0.1), 2)
+        keys["msg.ll_rate"] = round(rng.uniform(0.2, 1.0), 2)
+        keys.pop("msg.ready", None)
+        for die in "ab":
+            keys.pop("%s.msg.ready" % die, None)
+            keys["ll_class_" + die] = rng.randint(0, 7)
+    if rng.random() < 0.3:
+        keys["check_counters"] = 1
+
+    # Block one consumer for a while
+    if not low_latency and rng.random() < 0.2:
+        port = "%s.%s" % (rng.choice("ab"), rng.choice(("msg", "axis")))
+        start = rng.randint(0, keys["cycles"] // 2)
+        length = rng.randint(100, 3000)
+        keys["block"] = "%s %d %d" % (port, start, start + length)
+        keys["watchdog"] = length + 4000
+
+
+def make_ratio_change(rng, keys):
+    keys["change_die"] = rng.choice("ab")
+    keys["changes"] = rng.randint(2, 8)
+    keys["ratios"] = " ".join(ratio_text(pick_ratio(rng)) for _ in range(rng.randint(2, 5)))
+    keys["max_stall"] = 96
+    keys["check_credits"] = 1
+
+    # Keep corruption light here. The bench sets only timeout recoveries apart from the
+    # change's stall, and back-to-back NAK replays at 1/100 and above can outlast 96 cycles.
+    keys["corrupt_rate"] = rng.choice(CORRUPT_RATES[:2])
+    weight_settings(rng, keys)
+
+    # Ratio changes are held to their stall limit under full traffic only
+    keys["msg.rate"] = 1
+    keys["msg.len"] = length_range(rng)
+    keys["axis.rate"] = 1
+    keys["axis.len"] = length_range(rng)
+
+
+def make_reset(rng, keys):
+    domain = rng.choice(("link", "fabric", "apb"))
+    keys["reset_die"] = rng.choice("ab")
+    keys["reset_domain"] = domain
+    # Leave out the split aim, which the bench meets only at a few ratio pairs and delays
+    when = ["now"] + (["far_full"] if domain == "link" else []) + \
+           (["apb_busy"] if domain == "apb" else []) + ["stalled"]
+    keys["reset_when"] = rng.choice(when)
+    keys["reset_length"] = rng.choice([1, 2, 3, rng.randint(4, 80)])
+    keys["reset_after"] = rng.randint(300, 3000)
+    if keys["reset_when"] in ("far_full", "stalled"):
+        keys["msg.rate"] = 1
+        keys["msg.len"] = length_range(rng, 1)
+        keys["axis.rate"] = 1
+        keys["axis.len"] = length_range(rng, 1)
+    else:
+        traffic_settings(rng, keys, low_rate=0.5, backpressure=False)
+    if keys["reset_when"] == "far_full":
+        far = "b" if keys["reset_die"] == "a" else "a"
+        keys["stall"] = "%s.msg %s.axis" % (far, far)
+        keys["stall_after"] = rng.randint(50, 500)
+    elif keys["reset_when"] == "stalled":
+        keys["stall"] = "a.msg a.axis b.msg b.axis"
+        keys["stall_after"] = rng.randint(50, 500)
+        keys["fill"] = rng.randint(0, 400)
+    if domain == "link" and rng.random() < 0.3:
+        keys["active_at_reset"] = 1
+    if keys["reset_when"] == "now" and rng.random() < 0.3:
+        keys["reset_accesses"] = rng.choice(("odd", "even"))
+
+
+def make_reset_full(rng, keys):
+    keys["reset_die"] = rng.choice("ab")
+    keys["reset_domain"] = rng.choice(("link", "fabric", "apb"))
+    keys["reset_length"] = rng.choice([1, 2, 3, rng.randint(4, 80)])
+
+    # Hold a link reset past the link logic's entry, which the closed-port checks assume
+    if keys["reset_domain"] == "link":
+        keys["reset_length"] = rng.randint(16, 80)
+    keys["warm_up"] = rng.randint(200, 2000)
+    keys["fill"] = rng.randint(300, 600)
+    keys["msg.rate"] = 1
+    keys["msg.len"] = length_range(rng)
+    keys["axis.rate"] = 1
+    keys["axis.len"] = length_range(rng)
+
+
+def make_sync(rng, keys):
+    keys["sync_die"] = rng.choice("ab")
+    keys["sync_fault"] = rng.choice(("late", "missing"))
+    keys["fault_after"] = rng.randint(300, 3000)
+    traffic_settings(rng, keys, low_rate=0.5, backpressure=False)
+
+
+def make_retrain(rng, keys):
+    keys["retrain_cause"] = rng.choice(("software", "reserved_fmt"))
+    keys["retrain_die"] = rng.choice("ab")
+    keys["retrain_after"] = rng.randint(300, 3000)
+    keys["cycles"] = rng.randint(2000, 5000)
+    keys["watchdog"] = 6000
+    traffic_settings(rng, keys, low_rate=0.3, low_ready=0.5)
+
+
+# Write one case file and return its path and settings
+def make_case(seed):
+    rng = random.Random(seed)
+    kind = KINDS[seed % len(KINDS)]
+    test = "traffic" if kind == "corrupt" else kind
+    name = "soak_%d_%s" % (seed, kind)
+    keys = base_settings(rng, name, test, seed)
+    if kind in ("traffic", "corrupt"):
+        make_traffic(rng, keys, kind == "corrupt")
+    elif kind == "ratio_change":
+        make_ratio_change(rng, keys)
+    elif kind == "reset":
+        make_reset(rng, keys)
+    elif kind == "reset_full":
+        make_reset_full(rng, keys)
+    elif kind == "sync":
+        make_sync(rng, keys)
+    else:
+        make_retrain(rng, keys)
+    path = os.path.join(OUT, "cases", name + ".case")
+    with open(path, "w") as out:
+        out.write("# Random soak case of seed %d\n" % seed)
+        for key, value in keys.items():
+            out.write("%s = %s\n" % (key, value))
+    return path, keys
+
+
+def first_error(text):
+    for line in text.splitlines():
+        if re.search(r"%Error|%Warning|Assertion|FAIL|error:", line):
+            return line.strip()
+    return "no error line"
+
+
+# Run one case and keep its log
+def run_case(seed, timeout):
+    path, keys = make_case(seed)
+    log_path = os.path.join(OUT, "logs", keys["name"] + ".log")
+    command = [BINARY, path, "+seed=%d" % seed, "+verilator+seed+%d" % seed,
+               "+verilator+rand+reset+2"]
+    started = time.time()
+    try:
+        done = subprocess.run(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                              timeout=timeout, text=True, errors="replace")
+        text, code = done.stdout, done.returncode
+    except subprocess.TimeoutExpired as expired:
+        text = (expired.stdout or b"").decode(errors="replace") if isinstance(
+            expired.stdout, bytes) else (expired.stdout or "")
+        text += "\nFAIL time-out after %d s\n" % timeout
+        code = -1
+    with open(log_path, "w") as log:
+        log.write(text)
+    passed = code == 0 and re.search(r"^PASS ", text, re.M) is not None
+    summary = "%s %s kind=%s seed=%d ratio=%s:%s D=%s %.1fs" % (
+        "PASS" if passed else "FAIL", keys["name"], keys["test"], seed, keys["ratio_a"],
+        keys["ratio_b"], keys["delay"], time.time() - started)
+    if not passed:
+        summary += "\n    " + first_error(text)
+    return passed, summary
+
+
+def main():
+    runs = int(sys.argv[1]) if len(sys.argv) > 1 else 200
+    first_seed = int(sys.argv[2]) if len(sys.argv) > 2 else 1000
+    jobs = min(int(sys.argv[3]) if len(sys.argv) > 3 else 3, 3)
+    os.makedirs(os.path.join(OUT, "cases"), exist_ok=True)
+    os.makedirs(os.path.join(OUT, "logs"), exist_ok=True)
+
+    # Build the testbench through its own script, which also runs a smoke case
+    print("soak: building the testbench", flush=True)
+    build = subprocess.run([os.path.join(ROOT, "dv", "tb", "run_top.sh"), "smoke_1to1"],
+                           cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+    if build.returncode != 0 or not os.path.exists(BINARY):
+        print(build.stdout)
+        print("soak: FAIL the testbench did not build or its smoke case failed")
+        return 1
+
+    # Run the cases, at most three at once
+    print("soak: %d runs from seed %d, %d at once" % (runs, first_seed, jobs), flush=True)
+    failures = 0
+    summary_path = os.path.join(OUT, "summary.txt")
+    with open(summary_path, "a") as summary, ThreadPoolExecutor(max_workers=jobs) as pool:
+        futures = [pool.submit(run_case, first_seed + i, 900) for i in range(runs)]
+        for count, future in enumerate(futures, 1):
+            passed, line = future.result()
+            failures += 0 if passed else 1
+            print("[%d/%d] %s" % (count, runs, line), flush=True)
+            summary.write(line + "\n")
+            summary.flush()
+    print("soak: %d of %d runs passed" % (runs - failures, runs))
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
