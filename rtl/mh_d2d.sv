@@ -592,8 +592,15 @@ module mh_d2d
     assert property (@(posedge i_lnk_clk) disable iff (!lnk_rst_n || !i_fab_rst_n || lnk_stop)
         tx_rd_en |-> tx_slot_ok[ch])
     else $error("transmit crossing read missed its paired write");
+
+    // After a sync error the link side stops writing at once and the fabric
+    // half reads on for a few edges until the stop reaches it. Those reads
+    // find no slot for their index and are dropped by the tag check, so the
+    // receive check covers only reads while the link side runs the crossings.
+    // A stale slot taken in that window is caught by the crossing's own
+    // freshness check.
     a_rx_read_paired :
-    assert property (@(posedge i_fab_clk) disable iff (!i_fab_rst_n || !lnk_rst_n)
+    assert property (@(posedge i_fab_clk) disable iff (!i_fab_rst_n || !lnk_rst_n || !xing_run)
         fab_rd_en |-> rx_slot_ok[ch])
     else $error("receive crossing read missed its paired write");
   end
