@@ -115,7 +115,7 @@ Arbitration
      - ``top_throughput_7_8_d8``
      - ``c_full_flit``
    * - Low-latency class sent ahead of the share
-     - ``top_lowlat_1to1``
+     - ``top_lowlat_1to1``, ``top_lowlat_31_32_8_31``
      - ``c_low_latency_take``, ``c_low_latency_pass``
 
 
@@ -235,7 +235,8 @@ Clocks and ratio changes
      - ``top_ratio_refuse``
      - ``c_ratio_busy``
    * - Sync pulse at a wrong phase, or missing
-     - ``top_sync_late_3_4``, ``top_sync_missing_7_8``
+     - ``top_sync_late_3_4``, ``top_sync_missing_7_8``, ``top_sync_late_1_2``,
+       ``top_sync_late_1_4``, ``top_sync_late_8_31``, ``top_sync_missing_1_2``
      - ``c_sync_err``
    * - Uncontended latency within 8 link cycles plus 2 fabric cycles
      - ``top_latency_1to1``, ``top_latency_7_8``, ``top_latency_1_4``,
