@@ -848,6 +848,14 @@ among the message channel's a0 sendable beats, need is the position just past
 the last such beat, so the message channel takes priority in the flit up to
 the end of that message. Messages are split across flits freely.
 
+A low-latency message therefore goes into the first flit body built after it
+reaches the transmit queue, whatever stream beats are queued, and under stream
+load it sees the uncontended latency of Data path timing. The class does not
+pass earlier messages of the message channel. The receiving port presents one
+message per fabric edge, so a low-latency message that arrives behind an
+earlier message of its channel waits up to one fabric period of the receiving
+die for each such message, and the uncontended bound does not apply to it.
+
 
 Ratio change
 ------------

@@ -796,6 +796,9 @@ void Bench::post_fabric(int d) {
       s.latency = rp.visible - entry.accept_time - Rat(cfg_.delay);
       s.low_latency = ch == mh::kChMsg && tx[1 - d][ch].cfg.ll_class >= 0 &&
                       int(entry.msg.data[0] & 7) == tx[1 - d][ch].cfg.ll_class;
+
+      // Mark a message that became valid as the one before it left, which waited behind it
+      s.queued = rp.delivered > 0 && !(rp.last_delivery < rp.visible);
       latencies.push_back(s);
       rp.delivered++;
       Rat gap = now_ - rp.last_delivery;

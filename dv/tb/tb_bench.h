@@ -136,6 +136,7 @@ struct LatencySample {
   Rat visible;
   Rat latency;
   bool low_latency = false;
+  bool queued = false;
 };
 
 // What the fabric ports showed in the first cycle after a reset

@@ -34,6 +34,7 @@ struct CaseFile {
 struct LatencyReport {
   Rat min_seen{1000000}, max_seen{0};
   size_t samples = 0;
+  size_t queued = 0;
 };
 
 bool read_case(const std::string &path, CaseFile &out);

@@ -215,6 +215,13 @@ bool check_latency(Bench &bench, const BenchConfig &cfg, bool check_repeat, int6
   std::map<std::string, Rat> by_phase;
   for (const tb::LatencySample &s : bench.latencies) {
     if (only_low_latency && !s.low_latency) continue;
+
+    // The class passes stream beats only, so a low-latency message that waited
+    // behind an earlier message of its own channel is contended
+    if (only_low_latency && s.queued) {
+      report.queued++;
+      continue;
+    }
     int a = 1 - s.die, b = s.die;
     mh::LatencyBounds bound = mh::latency_bounds(cfg.p[a], cfg.q[a], cfg.p[b], cfg.q[b]);
     std::string what = std::string("die ") + kDieName[a] + " to " + kDieName[b] + " " +
@@ -427,11 +434,12 @@ bool test_traffic(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
     LatencyReport report;
     if (!check_latency(bench, cfg, false, 1, true, report)) return false;
     if (report.samples == 0) {
-      bench.fail("no low-latency message was delivered");
+      bench.fail("no low-latency message was delivered without queueing behind another");
       return false;
     }
-    printf("  low-latency messages: %zu, latency %s .. %s T\n", report.samples,
-           report.min_seen.str().c_str(), report.max_seen.str().c_str());
+    printf("  low-latency messages: %zu, latency %s .. %s T, %zu more queued behind a message\n",
+           report.samples, report.min_seen.str().c_str(), report.max_seen.str().c_str(),
+           report.queued);
   }
   return registers_at_end(cf, cfg, bench);
 }
