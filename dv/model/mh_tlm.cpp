@@ -213,8 +213,10 @@ std::string ChannelModel::deliver(const Msg &seen, Entry *entry_out) {
   if (delivered_ >= entries_.size()) return "message delivered that was never sent: " + seen.str();
   if (!(entries_[delivered_].msg == seen)) {
     size_t skipped = 0;
-    std::string err = skip(loss_, delivered_, seen, &skipped);
-    if (!err.empty()) return err;
+    if (!resume_later(loss_, delivered_, seen, &skipped)) {
+      std::string err = skip(loss_, delivered_, seen, &skipped);
+      if (!err.empty()) return err;
+    }
     lost_ += skipped;
   }
   if (entry_out) *entry_out = entries_[delivered_];
@@ -227,8 +229,10 @@ std::string ChannelModel::wire(const Msg &seen) {
   if (wired_ >= entries_.size()) return "message on the wire that was never sent: " + seen.str();
   if (!(entries_[wired_].msg == seen)) {
     size_t skipped = 0;
-    std::string err = skip(wire_loss_, wired_, seen, &skipped);
-    if (!err.empty()) return "on the wire, " + err;
+    if (!resume_later(wire_loss_, wired_, seen, &skipped)) {
+      std::string err = skip(wire_loss_, wired_, seen, &skipped);
+      if (!err.empty()) return "on the wire, " + err;
+    }
   }
   wired_++;
   if (wire_loss_.open && wire_loss_.limit_fixed && wired_ >= wire_loss_.limit) {
@@ -255,11 +259,43 @@ std::string ChannelModel::skip(LossWindow &window, size_t &next, const Msg &seen
       *skipped = j - next;
       next = j;
       window.open = false;
+
+      // Keep the later copies of an ambiguous message, such as a null placeholder
+      window.resumed = j;
+      window.copies.clear();
+      for (size_t k = j + 1; k <= last && k < entries_.size(); k++) {
+        if (entries_[k].msg == seen) window.copies.push_back(k);
+      }
       return "";
     }
   }
   return wrong + "\n  and it is not a later message within the " +
          std::to_string(window.max_lost) + " that " + window.event + " may lose";
+}
+
+// Move a run that resumed on an ambiguous message to a later copy of it, when
+// that copy and the messages after it explain every delivery since. Messages
+// that are equal cannot be told apart, so the run of lost messages then
+// reaches up to that copy, still within the window's limit.
+bool ChannelModel::resume_later(LossWindow &window, size_t &next, const Msg &seen,
+                                size_t *skipped) {
+  size_t since = next - window.resumed;
+  for (size_t n = 0; n < window.copies.size(); n++) {
+    size_t copy = window.copies[n];
+    if (copy + since >= entries_.size() || !(entries_[copy + since].msg == seen)) continue;
+    bool same = true;
+    for (size_t k = 1; k < since && same; k++) {
+      same = entries_[copy + k].msg == entries_[window.resumed + k].msg;
+    }
+    if (!same) continue;
+    *skipped = copy - window.resumed;
+    next = copy + since;
+    window.resumed = copy;
+    window.copies.erase(window.copies.begin(), window.copies.begin() + long(n) + 1);
+    return true;
+  }
+  window.copies.clear();
+  return false;
 }
 
 void ChannelModel::open_loss(const std::string &event, size_t keep, size_t max_lost,
@@ -270,6 +306,7 @@ void ChannelModel::open_loss(const std::string &event, size_t keep, size_t max_l
   loss_.limit = entries_.size();
   loss_.max_lost = max_lost;
   loss_.event = event;
+  loss_.copies.clear();
   wire_loss_ = loss_;
   wire_loss_.keep = 0;
   if (fix_limit && delivered_ >= loss_.limit) loss_.open = false;

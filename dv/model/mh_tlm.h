@@ -96,6 +96,9 @@ class ChannelModel {
     size_t limit = 0;
     size_t max_lost = 0;
     std::string event;
+    // Where the run resumed, and later copies of the message it resumed on
+    size_t resumed = 0;
+    std::vector<size_t> copies;
   };
 
   void accept(const Msg &m, const Rat &t);
@@ -120,6 +123,7 @@ class ChannelModel {
 
  private:
   std::string skip(LossWindow &window, size_t &next, const Msg &seen, size_t *skipped);
+  bool resume_later(LossWindow &window, size_t &next, const Msg &seen, size_t *skipped);
 
   std::vector<Entry> entries_;
   size_t delivered_ = 0;
