@@ -914,9 +914,9 @@ Each domain has its own reset, and each can be reset alone.
    * - fabric
      - The fabric-side receive buffers (up to RXO_MSGS = 8 messages per
        channel) and the messages in the crossings
-     - The link side stops the crossings at once, holds delivery in its
-       receive buffers and keeps the link up. The crossings restart at the
-       first boundary after the reset ends.
+     - The link side stops the crossings, holds delivery in its receive
+       buffers and keeps the link up. The crossings restart at a boundary
+       after the reset ends.
    * - APB
      - An APB access in progress
      - The register file keeps its contents.
@@ -925,6 +925,14 @@ A link-domain reset of die X may lose the messages in X's transmit queues and
 replay buffer that die Y had not yet accepted, and Y's messages that had
 reached a flit but were not yet delivered to X's fabric port. Every other
 message arrives exactly once and in order.
+
+A fabric-domain reset of any length, even one fabric cycle, reaches the link
+side through a synchronizer. The link side reads no transmit slot from the third
+link edge after the first fabric edge that samples ``i_fab_rst_n`` low until
+the crossings restart. A slot that it reads before then was not written for
+its index and is ignored, so no message is taken twice or out of order. The
+restart is a run from a stop with its priming lap, planned for the first
+boundary after the link side has seen the reset end.
 
 After any restart of the crossings, a side that spends a local credit starts
 with none, and the side that owns the buffer advertises its real free space.

@@ -617,6 +617,44 @@ module mh_xing_prop
     end
   end
 
+  // Fabric resets of any length: link edges since the first fabric edge in
+  // reset, until the fabric half joins a run again
+  localparam int unsigned FAB_STOP_EDGES = 3;
+
+  logic fab_wait_r = 1'b0;
+  logic fab_restarted_r = 1'b0;
+  logic [5:0] fab_wait_edges_r = '0;
+
+  always_ff @(posedge i_clk) begin
+    if (fab_edge && !i_fab_rst_n && !fab_wait_r) begin
+      fab_wait_r       <= 1'b1;
+      fab_restarted_r  <= 1'b0;
+      fab_wait_edges_r <= '0;
+    end else if ((fab_edge && fab_start && i_fab_rst_n) || (lnk_edge && !lnk_rst_n)) begin
+      fab_wait_r <= 1'b0;
+    end else if (lnk_edge && fab_wait_r) begin
+      if (fab_wait_edges_r != '1) begin
+        fab_wait_edges_r <= fab_wait_edges_r + 1'b1;
+      end
+      if (lnk_start && fab_wait_edges_r >= 6'(FAB_STOP_EDGES)) begin
+        fab_restarted_r <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (live) begin
+      // The link side reads no transmit slot from the third link edge after
+      // a fabric reset until it starts a run from a stop. Receive writes can
+      // go on a little longer when a start was on its way, but they fall in
+      // the priming lap of a run that the fabric half never joins.
+      if (lnk_edge && fab_wait_r && fab_wait_edges_r >= 6'(FAB_STOP_EDGES) &&
+          !fab_restarted_r && !lnk_start) begin
+        a_fab_reset_stop : assert (!tx_rd_en);
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (live) begin
       // A good read takes a slot written for it one to two link periods
@@ -749,6 +787,7 @@ module mh_xing_prop
       c_sync_restart : cover (tx_take && rx_take && sync_restarted_r);
       c_switch_lap : cover (switched_r && tx_after_r >= 3'(XING_SLOTS) && rx_after_r >= 3'(XING_SLOTS));
       c_switch_back : cover (switched_back_r && tx_take && rx_after_r != '0);
+      c_fab_reset_read : cover (lnk_edge && fab_wait_r && fab_wait_edges_r == 6'd2 && tx_rd_en);
     end
   end
 

@@ -548,6 +548,20 @@ module mh_d2d
   assign rxo_fill_fab[CH_MSG]   = 32'(u_chan_msg.rx_fill);
   assign rxo_fill_fab[CH_STR]   = 32'(u_chan_str.rx_fill);
 
+  // From a fabric reset until the link side has stopped the crossings, or the
+  // fabric half has joined a run again
+  logic fab_reset_unseen_r;
+
+  always_ff @(posedge i_lnk_clk) begin
+    if (!lnk_rst_n) begin
+      fab_reset_unseen_r <= 1'b0;
+    end else if (!i_fab_rst_n) begin
+      fab_reset_unseen_r <= 1'b1;
+    end else if (!xing_run || fab_run) begin
+      fab_reset_unseen_r <= 1'b0;
+    end
+  end
+
   for (genvar ch = 0; ch < CHANNELS; ch++) begin : g_assert
     // Credits owed to the far die plus what the own receive buffer holds,
     // counting a partly received message, which was paid for at its start
@@ -587,9 +601,11 @@ module mh_d2d
 
     // Every crossing read finds the slot written for its index, so no slot
     // was overwritten before its read or read before its write. The link side
-    // reads on while a link reset closes the fabric half, so that window is left out.
+    // reads on while a link reset closes the fabric half, and until a fabric
+    // reset reaches it through the synchronizer, so those windows are left out.
     a_tx_read_paired :
-    assert property (@(posedge i_lnk_clk) disable iff (!lnk_rst_n || !i_fab_rst_n || lnk_stop)
+    assert property (@(posedge i_lnk_clk)
+        disable iff (!lnk_rst_n || !i_fab_rst_n || lnk_stop || fab_reset_unseen_r)
         tx_rd_en |-> tx_slot_ok[ch])
     else $error("transmit crossing read missed its paired write");
     a_rx_read_paired :
