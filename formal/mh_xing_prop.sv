@@ -570,9 +570,9 @@ module mh_xing_prop
   assign sync_hit = live && sync_fault && locked && true_lock_r && lnk_rst_n;
   assign lock_wait = !locked || !lnk_rst_n;
 
-  // Two races break the proof and are left to the tasks with RACES set: a
-  // sync pulse in a wrong link cycle while the sequencer waits for lock, and
-  // a link reset request while the drain waits for the switch to be done
+  // Leave two races to the shorter tasks with RACES set: a sync pulse in a
+  // wrong link cycle while the sequencer waits for lock, and a link reset
+  // request while the drain waits for the switch to be done
   if (!RACES) begin : g_no_races
     always_comb begin
       if (lock_wait) begin
@@ -617,6 +617,26 @@ module mh_xing_prop
     end
   end
 
+  // Ratio that each cycle of the schedule was planned with, carried down the
+  // pipeline of the sequencer from its lookahead step
+  logic [2*RATIO_BITS-1:0] plan_ratio_r;
+  logic [2*RATIO_BITS-1:0] next_ratio_r;
+  logic [2*RATIO_BITS-1:0] now_ratio_r;
+
+  always_ff @(posedge i_clk) begin
+    if (lnk_edge) begin
+      if (!lnk_rst_n || !locked) begin
+        plan_ratio_r <= {run_p, run_q};
+        next_ratio_r <= {run_p, run_q};
+        now_ratio_r  <= {run_p, run_q};
+      end else begin
+        plan_ratio_r <= {u_rseq.step_p, u_rseq.step_q};
+        next_ratio_r <= plan_ratio_r;
+        now_ratio_r  <= next_ratio_r;
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (live) begin
       // A good read takes a slot written for it one to two link periods
@@ -657,6 +677,15 @@ module mh_xing_prop
       end
       if (lnk_edge && lnk_rst_n && locked && true_lock_r) begin
         a_act_ratio : assert (act_p == run_p && act_q == run_q);
+      end
+
+      // The schedule moves to another ratio only with the load strobe, and
+      // after a true lock it runs the ratio of the clocks
+      if (lnk_edge && lnk_rst_n && locked && next_ratio_r != now_ratio_r) begin
+        a_switch_with_load : assert (ratio_load && next_ratio_r == {ratio_p, ratio_q});
+      end
+      if (lnk_edge && lnk_rst_n && locked && true_lock_r) begin
+        a_sched_ratio : assert (now_ratio_r == {run_p, run_q});
       end
 
       // A sync fault stops the link side from the next link edge until the

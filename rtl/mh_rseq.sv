@@ -89,6 +89,7 @@ module mh_rseq
 
   // Link domain state
   logic locked_r;
+  logic lock_checked_r;
   logic allow_r;
   logic armed;
   logic [RATIO_BITS-1:0] look_p_r;
@@ -129,6 +130,7 @@ module mh_rseq
 
   logic run_ratio_ok;
   logic sync_bad;
+  logic load_cut;
   logic fab_stopped;
   logic fresh_go;
   logic halt;
@@ -188,14 +190,22 @@ module mh_rseq
 
   assign fab_stopped = !armed && echo_ok_r && !fresh_go;
 
-  // Stop the link side at once on a sync error or a stopped fabric half
-  assign halt = sync_bad || fab_stopped || !locked_r;
+  // Abort a planned switch when the ports close before its strobe. The
+  // strobe is then held back, but the lookahead already steps the new ratio,
+  // so the sequencer drops lock and locks again at the ratio the clocks run.
+  // The cut comes one cycle ahead of the strobe, before any enable of the
+  // new schedule is issued.
+  assign load_cut = plan_r.load && i_stop;
+
+  // Stop the link side at once on a sync error, an aborted switch or a
+  // stopped fabric half
+  assign halt = sync_bad || load_cut || fab_stopped || !locked_r;
 
   // Bresenham step for the link cycle three ahead
   assign look_bound = (look_phase_r == '0);
   assign look_sum = {1'b0, look_accum_r} + {1'b0, look_p_r};
   assign look_edge = (look_accum_r == '0) || (look_sum > {1'b0, look_q_r});
-  assign switch_now = locked_r && look_bound && switch_req_r && !i_stop;
+  assign switch_now = lock_checked_r && look_bound && switch_req_r && !i_stop;
   assign step_p = switch_now ? i_pend_p : look_p_r;
   assign step_q = switch_now ? i_pend_q : look_q_r;
   assign step_sum = {1'b0, look_accum_r} + {1'b0, step_p};
@@ -238,7 +248,7 @@ module mh_rseq
       next_nxt.first = 1'b0;
       now_nxt.slot   = 1'b0;
     end
-    if (sync_bad) begin
+    if (sync_bad || load_cut) begin
       plan_nxt.load = 1'b0;
       next_nxt.load = 1'b0;
     end
@@ -288,7 +298,7 @@ module mh_rseq
         now_r.bound  <= (i_run_q == RATIO_BITS'(1'b1));
       end
     end else begin
-      locked_r     <= !sync_bad;
+      locked_r     <= !sync_bad && !load_cut;
       look_phase_r <= look_phase_nxt;
       look_accum_r <= look_accum_nxt;
       look_run_r   <= hp_run;
@@ -306,6 +316,18 @@ module mh_rseq
       fab_go_r   <= plan_r.slot && plan_r.first && !halt;
       xing_run_r <= !halt && (xing_run_r || (plan_r.slot && plan_r.first));
       sync_err_r <= sync_bad;
+    end
+  end
+
+  // Confirm the lock at the next sync pulse before any ratio switch. A pulse
+  // in a wrong link cycle while unlocked gives a lock at the wrong phase that
+  // only this check reveals, and a strobe on that phase would switch the
+  // clocks in the middle of a hyperperiod.
+  always_ff @(posedge i_lnk_clk) begin
+    if (!i_lnk_rst_n || !locked_r || sync_bad) begin
+      lock_checked_r <= 1'b0;
+    end else if (now_r.bound) begin
+      lock_checked_r <= 1'b1;
     end
   end
 
@@ -383,8 +405,8 @@ module mh_rseq
       switch_seen_r <= i_switch;
       done_r        <= load_now;
 
-      // Retry a load that a sync error cut off before its strobe
-      if (switch_rise || (sync_bad && plan_r.load)) begin
+      // Retry a load that a sync error or a port close cut off before its strobe
+      if (switch_rise || (sync_bad && plan_r.load) || load_cut) begin
         switch_req_r <= 1'b1;
       end else if (switch_now && !sync_bad) begin
         switch_req_r <= 1'b0;
@@ -564,9 +586,40 @@ module mh_rseq
   assert property (@(posedge i_lnk_clk) disable iff (!i_lnk_rst_n)
       !locked_r |-> !o_tx_rd_en && !o_rx_wr_en && !fab_go_r);
 
-  // Ratio load in the last cycle before a boundary
+  // Ratio load in the last cycle before a boundary, and only once a sync
+  // pulse has confirmed the lock
   a_load_before_bound :
   assert property (@(posedge i_lnk_clk) disable iff (!i_lnk_rst_n) o_ratio_load |-> next_r.bound);
+
+  a_load_lock_checked :
+  assert property (@(posedge i_lnk_clk) disable iff (!i_lnk_rst_n) o_ratio_load |-> lock_checked_r);
+
+  // Ratio that each cycle of the schedule was planned with
+  logic [2*RATIO_BITS-1:0] plan_ratio_r;
+  logic [2*RATIO_BITS-1:0] next_ratio_r;
+  logic [2*RATIO_BITS-1:0] now_ratio_r;
+
+  always_ff @(posedge i_lnk_clk) begin
+    if (!i_lnk_rst_n || !locked_r) begin
+      plan_ratio_r <= {i_run_p, i_run_q};
+      next_ratio_r <= {i_run_p, i_run_q};
+      now_ratio_r  <= {i_run_p, i_run_q};
+    end else begin
+      plan_ratio_r <= {step_p, step_q};
+      next_ratio_r <= plan_ratio_r;
+      now_ratio_r  <= next_ratio_r;
+    end
+  end
+
+  // The schedule moves to another ratio only with the load strobe, and the
+  // strobe carries the ratio the schedule moves to
+  a_switch_with_load :
+  assert property (@(posedge i_lnk_clk) disable iff (!i_lnk_rst_n)
+      (locked_r && next_ratio_r != now_ratio_r) |-> o_ratio_load);
+
+  a_load_ratio :
+  assert property (@(posedge i_lnk_clk) disable iff (!i_lnk_rst_n)
+      o_ratio_load |-> locked_r && (next_ratio_r == {o_ratio_p, o_ratio_q}));
 
   // A switch request comes with a checked pending ratio
   a_switch_pending :
