@@ -1238,6 +1238,128 @@ module tb_rseq_xing;
     $display("ratio change: running at %0d/%0d after the fabric reset", cur_p, cur_q);
   endtask
 
+  // Ratio change pending while the sequencer relocks on a pulse one link
+  // cycle late. The late lock is revealed by the next true pulse, and the
+  // change must still happen, at a true boundary.
+  task automatic test_switch_late_sync();
+    int unsigned cycles;
+    int unsigned errs_before;
+    int unsigned fault_hp;
+    $display("ratio change: 3/4 to 2/3 while the sequencer locks on a pulse one cycle late");
+    restart_all(3, 4, 12);
+    wait_hp(4);
+    @(posedge lnk_clk);
+    pend_valid <= 1'b1;
+    pend_p <= RATIO_BITS'(2);
+    pend_q <= RATIO_BITS'(3);
+    hold <= 1'b1;
+    @(posedge lnk_clk);
+    wait_link_for(drained, 4 * Q_MAX, "drained", cycles);
+
+    // Drop the pulse of one hyperperiod and raise it one cycle late
+    errs_before = sync_errs_seen;
+    checking = 1'b0;
+    tx_resync = 1'b1;
+    rx_resync = 1'b1;
+    fault_hp = hp_no + 2;
+    missing_hp = fault_hp;
+    spurious_hp = fault_hp;
+    spurious_k = 1;
+
+    // Request the switch so that the sequencer plans it just after the late lock
+    while (!(lnk_hp == fault_hp - 1 && lnk_k == 1)) begin
+      @(posedge lnk_clk);
+    end
+    switch_req <= 1'b1;
+    wait_link_for(switch_done, 8 * Q_MAX, "switch done", cycles);
+    switch_req <= 1'b0;
+    pend_valid <= 1'b0;
+    hold <= 1'b0;
+    if (sync_errs_seen != errs_before + 2) begin
+      fail($sformatf(
+           "%0d sync errors reported for a missing and a late pulse", sync_errs_seen - errs_before
+           ));
+    end
+    settle_after_fault("late sync with a change pending");
+    if (cur_p != 2 || cur_q != 3) begin
+      fail($sformatf("clock runs %0d/%0d after a change to 2/3", cur_p, cur_q));
+    end
+    wait_hp(8);
+    $display("ratio change: running at %0d/%0d after the late lock", cur_p, cur_q);
+  endtask
+
+  // Link reset request of one cycle at each offset after a switch request
+  // at 1/1. Some offsets fall between the planned switch and its strobe,
+  // where the sequencer must abort the switch and keep the running ratio.
+  int unsigned load_cuts = 0;
+
+  always @(posedge lnk_clk) begin
+    if (lnk_int_rst_n && u_rseq.load_cut) begin
+      load_cuts++;
+    end
+  end
+
+  task automatic test_switch_link_reset();
+    int unsigned cycles;
+    int unsigned cuts_before;
+    int unsigned kept;
+    $display("ratio change: 1/1 to 1/2 met by a link reset request at offsets 0 to 5");
+    cuts_before = load_cuts;
+    kept = 0;
+    for (int unsigned offset = 0; offset <= 5; offset++) begin
+      restart_all(1, 1, 2);
+      wait_hp(40);
+      @(posedge lnk_clk);
+      pend_valid <= 1'b1;
+      pend_p <= RATIO_BITS'(1);
+      pend_q <= RATIO_BITS'(2);
+      hold <= 1'b1;
+      @(posedge lnk_clk);
+      wait_link_for(drained, 4 * Q_MAX, "drained", cycles);
+      switch_req <= 1'b1;
+      repeat (offset) @(posedge lnk_clk);
+
+      // An aborted switch halts the link side at once, so the empty slots
+      // that the fabric side still writes during the drain hold go unread
+      checking = 1'b0;
+      rx_paused = 1'b1;
+      tx_resync = 1'b1;
+      rx_resync = 1'b1;
+      fab_run_after_link_reset = 0;
+      link_reset_watch = 1'b1;
+      link_reset_time = $time;
+      lnk_rst_n <= 1'b0;
+      @(posedge lnk_clk);
+      lnk_rst_n <= 1'b1;
+      cycles = 0;
+      while (lnk_int_rst_n && cycles < 4 * Q_MAX) begin
+        @(posedge lnk_clk);
+        cycles++;
+      end
+      link_reset_watch = 1'b0;
+      if (lnk_int_rst_n) begin
+        fail("a link reset request during a ratio change never reset the link logic");
+      end
+
+      // The register file drops the pending change with the link reset
+      switch_req <= 1'b0;
+      pend_valid <= 1'b0;
+      hold <= 1'b0;
+      settle_after_fault("link reset during a ratio change");
+      if (cur_q == 1) begin
+        kept++;
+      end
+      $display("ratio change: reset %0d cycles after the request, running at %0d/%0d", offset,
+               cur_p, cur_q);
+      wait_hp(8);
+    end
+    if (load_cuts == cuts_before) begin
+      fail("no link reset request fell between a planned switch and its strobe");
+    end
+    $display("ratio change: %0d switches aborted by a link reset, %0d of 6 kept 1/1",
+             load_cuts - cuts_before, kept);
+  endtask
+
   // Link-domain reset alone in mid-traffic
   task automatic test_link_reset(input int unsigned p, input int unsigned q);
     $display("link reset: five resets in mid-traffic at %0d/%0d", p, q);
@@ -1473,6 +1595,8 @@ module tb_rseq_xing;
       test_sync_slip();
       test_switch();
       test_switch_in_fabric_reset();
+      test_switch_late_sync();
+      test_switch_link_reset();
       test_link_reset(7, 8);
       test_link_reset(1, 4);
       test_short_link_reset(1, 4, 12);
