@@ -769,6 +769,16 @@ crossings there. The hold is then released and the pending register clears.
 The link keeps running throughout, and the receive buffers absorb what arrives.
 A change stalls a channel for at most 96 link cycles.
 
+The strobe falls only in the last link cycle of a hyperperiod of the clocks
+that run, and the crossings move to the new schedule at exactly the boundary
+that the strobe marks. A sync pulse in a wrong link cycle while the sequencer
+waits for lock gives a lock at the wrong phase, which only the next pulse
+reveals. The sequencer therefore loads a ratio only once a sync pulse has
+arrived at its expected phase after the last lock. After a reset or a sync
+error a change waits for that pulse, which adds at most one hyperperiod. A
+sync error before the strobe postpones the change to a boundary after the
+relock, so a change is made in full or not at all.
+
 The stall of a change is measured on each fabric port of the changing die as a
 gap between two transfers, less one fabric period at the slower of the two
 ratios. Every gap that ends after apply is written and begins before the
@@ -847,6 +857,12 @@ request of any length. It adds no cycle to normal operation. The fabric ports'
 ready and valid outputs are low in every cycle in which ``i_fab_rst_n`` is low,
 and ``o_apb_pready`` and ``o_apb_pslverr`` are low from the first APB edge that
 samples ``i_apb_rst_n`` low.
+
+A ratio change whose strobe would fall after the first link edge that samples
+``i_lnk_rst_n`` low is abandoned. The sequencer stops the crossings at once and
+keeps the ratio that the clocks run. The pending change is lost with the
+register file, so you must apply it again after the reset. No message is lost
+by this stop, because the change has already drained the crossings.
 
 After a reset of either domain, the register crossing stays closed until the
 other domain has echoed six flips of a flush bit, so no request from before the
