@@ -324,7 +324,7 @@ module mh_rseq
   // only this check reveals, and a strobe on that phase would switch the
   // clocks in the middle of a hyperperiod.
   always_ff @(posedge i_lnk_clk) begin
-    if (!i_lnk_rst_n || !locked_r || sync_bad) begin
+    if (!i_lnk_rst_n || !locked_r || sync_bad || load_cut) begin
       lock_checked_r <= 1'b0;
     end else if (now_r.bound) begin
       lock_checked_r <= 1'b1;
