@@ -454,6 +454,8 @@ reset:
   reset request takes effect within floor(2q/p) + 4 link edges,
 - ``o_ratio_load`` is sampled only by a boundary edge, carries the pending
   ratio, and the active ratio equals the ratio that the clocks run,
+- the schedule moves to another ratio only in the cycle of the load strobe,
+  and after a lock on a true pulse it runs the ratio that the clocks run,
 - after a sync fault met while locked, no link-side enable is issued from the
   next link edge until the restart, the fabric side runs on at most three
   fabric edges, and the sequencer locks again on the next true pulse,
@@ -566,12 +568,12 @@ testbench for the sequencer rules.
      - 40
    * - ``r3_4_race``
      - 3/4
-     - known issue
+     - race
      - 24
      - 16
    * - ``s1_2_1_1_race``
      - 1/2, 1/1
-     - known issue
+     - race
      - 24
      - 24
    * - ``r1_1_cover``
@@ -613,17 +615,13 @@ event 41, and at 1/2 and 1/1 at events 23 and 27. The proof depths add at
 least one hyperperiod of boundary wait to those. The link reset bound of a
 task with two ratios is the larger of the two.
 
-The fault tasks leave out two races, which the tasks ending in ``_race``
-allow and which fail on the current design. Both are listed in
-``formal/known_issues``:
+The fault tasks leave out two races, which only the shorter tasks ending in
+``_race`` allow:
 
-- a sync pulse one link cycle late while the sequencer waits for lock makes
-  it lock one cycle late, and a ratio change then puts ``o_ratio_load`` on
-  the link edge after the boundary, which breaks the clock generator
-  contract,
-- a link reset request that arrives after the sequencer has planned a ratio
-  load holds back the strobe, while the schedule already runs the new ratio
-  and the clocks still run the old one until the link logic is reset.
+- a sync pulse in a wrong link cycle while the sequencer waits for lock, which
+  gives a lock at the wrong phase while a ratio change is pending,
+- a link reset request between the cycle in which the sequencer plans a ratio
+  load and its strobe.
 
 The proofs do not cover ratio pairs other than those in the table, q above 8
 in the crossing proof, a PLL phase slip of the clocks themselves, more than
