@@ -146,5 +146,6 @@ These are pre-placement figures without wire delay. No layout has been run.
 | Power-up outputs | Until the first link reset has taken effect (at most floor(2q/p) + 4 link cycles), the link-domain outputs other than `o_ratio_load` come from unreset logic. |
 | `unit_retry_nak_timeout` and `top_nak_timeout_7_8` fail | A NAK that arrives in the cycle in which the replay timeout expires starts one replay from the NAK's ack + 1, as specified, but the retry unit also raises its timeout event, so TIMEOUT counts a replay that the specification counts as a NAK replay only. |
 | `top_held_words_drop` fails | With a PHY that delivers the words held across a link drop, both dies go active on words of the earlier bring-up and then restart on each other's INIT marked not cleaned, every D + 3 link cycles, to the end of the test. Messages still arrive once and in order. The restarts appear to follow the specification's bring-up rules, so the rules may need to change as well as the RTL. |
+| Crossing proof cover tasks fail | Each cover task of `formal/mh_xing.sby` must reach every cover point, but `c_switch_back` cannot be reached in a task with one ratio (every load goes to that ratio), the restart cover points cannot be reached in the steady tasks with two ratios (they allow no fault), and `c_sync_restart` is not reached at 1/4 within depth 60. So `make formal` fails on the six cover tasks, although every other point is reached. |
 | Layout | `make pnr` is not written, and the design (about 204,000 cells) is past the flow's 40,000-cell limit for one run. |
 | Synthesis figures | The figures above come from an earlier revision of the RTL. |
