@@ -509,13 +509,13 @@ testbench for the sequencer rules.
    * - ``r7_8_fault``
      - 7/8
      - fault
-     - 60
-     - 34
+     - 74
+     - 42
    * - ``s2_3_3_4_fault``
      - 2/3, 3/4
      - fault
-     - 48
-     - 32
+     - 52
+     - 34
    * - ``s1_2_1_1_fault``
      - 1/2, 1/1
      - fault
@@ -554,13 +554,13 @@ testbench for the sequencer rules.
    * - ``r7_8_steady``
      - 7/8
      - steady
-     - 60
-     - 34
+     - 74
+     - 42
    * - ``s2_3_3_4_steady``
      - 2/3, 3/4
      - steady
-     - 48
-     - 32
+     - 52
+     - 34
    * - ``s1_2_1_1_steady``
      - 1/2, 1/1
      - steady
@@ -569,13 +569,13 @@ testbench for the sequencer rules.
    * - ``r3_4_race``
      - 3/4
      - race
-     - 24
-     - 16
+     - 80
+     - 53
    * - ``s1_2_1_1_race``
      - 1/2, 1/1
      - race
-     - 24
-     - 24
+     - 40
+     - 40
    * - ``r1_1_cover``
      - 1/1
      - cover
@@ -611,12 +611,14 @@ A task with one ratio changes only to that ratio. A task with two starts at
 the first, and each change goes to either ratio, so both directions are
 reached. The cover tasks show how deep the interesting traces are: at 2/3 and
 3/4 the first lap after a change is complete at event 34 and a change back at
-event 41, and at 1/2 and 1/1 at events 23 and 27. The proof depths add at
-least one hyperperiod of boundary wait to those. The link reset bound of a
-task with two ratios is the larger of the two.
+event 44, and at 1/2 and 1/1 at events 23 and 27. At 7/8 the first change is
+done at event 44, because the sequencer loads a ratio only once the sync pulse
+after its lock has confirmed it. The proof depths add at least one hyperperiod
+of boundary wait to those. The link reset bound of a task with two ratios is
+the larger of the two.
 
-The fault tasks leave out two races, which only the shorter tasks ending in
-``_race`` allow:
+The fault tasks leave out two races, which only the tasks ending in ``_race``
+allow:
 
 - a sync pulse in a wrong link cycle while the sequencer waits for lock, which
   gives a lock at the wrong phase while a ratio change is pending,

@@ -35,8 +35,8 @@ r2_3_fault: depth 80
 r3_4_fault: depth 80
 r1_4_fault: depth 100
 r3_5_fault: depth 75
-r7_8_fault: depth 60
-s2_3_3_4_fault: depth 48
+r7_8_fault: depth 74
+s2_3_3_4_fault: depth 52
 s1_2_1_1_fault: depth 40
 r1_1_steady: depth 48
 r1_2_steady: depth 80
@@ -44,11 +44,11 @@ r2_3_steady: depth 80
 r3_4_steady: depth 80
 r1_4_steady: depth 100
 r3_5_steady: depth 75
-r7_8_steady: depth 60
-s2_3_3_4_steady: depth 48
+r7_8_steady: depth 74
+s2_3_3_4_steady: depth 52
 s1_2_1_1_steady: depth 40
-r3_4_race: depth 24
-s1_2_1_1_race: depth 24
+r3_4_race: depth 80
+s1_2_1_1_race: depth 40
 r1_1_cover: depth 40
 r3_4_cover: depth 60
 r1_4_cover: depth 60

@@ -570,9 +570,9 @@ module mh_xing_prop
   assign sync_hit = live && sync_fault && locked && true_lock_r && lnk_rst_n;
   assign lock_wait = !locked || !lnk_rst_n;
 
-  // Leave two races to the shorter tasks with RACES set: a sync pulse in a
-  // wrong link cycle while the sequencer waits for lock, and a link reset
-  // request while the drain waits for the switch to be done
+  // Leave two races to the tasks with RACES set: a sync pulse in a wrong
+  // link cycle while the sequencer waits for lock, and a link reset request
+  // while the drain waits for the switch to be done
   if (!RACES) begin : g_no_races
     always_comb begin
       if (lock_wait) begin
