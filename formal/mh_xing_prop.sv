@@ -570,9 +570,9 @@ module mh_xing_prop
   assign sync_hit = live && sync_fault && locked && true_lock_r && lnk_rst_n;
   assign lock_wait = !locked || !lnk_rst_n;
 
-  // Two races break the proof and are left to the tasks with RACES set: a
-  // sync pulse in a wrong link cycle while the sequencer waits for lock, and
-  // a link reset request while the drain waits for the switch to be done
+  // Leave two races to the tasks with RACES set: a sync pulse in a wrong
+  // link cycle while the sequencer waits for lock, and a link reset request
+  // while the drain waits for the switch to be done
   if (!RACES) begin : g_no_races
     always_comb begin
       if (lock_wait) begin
@@ -655,6 +655,26 @@ module mh_xing_prop
     end
   end
 
+  // Ratio that each cycle of the schedule was planned with, carried down the
+  // pipeline of the sequencer from its lookahead step
+  logic [2*RATIO_BITS-1:0] plan_ratio_r;
+  logic [2*RATIO_BITS-1:0] next_ratio_r;
+  logic [2*RATIO_BITS-1:0] now_ratio_r;
+
+  always_ff @(posedge i_clk) begin
+    if (lnk_edge) begin
+      if (!lnk_rst_n || !locked) begin
+        plan_ratio_r <= {run_p, run_q};
+        next_ratio_r <= {run_p, run_q};
+        now_ratio_r  <= {run_p, run_q};
+      end else begin
+        plan_ratio_r <= {u_rseq.step_p, u_rseq.step_q};
+        next_ratio_r <= plan_ratio_r;
+        now_ratio_r  <= next_ratio_r;
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (live) begin
       // A good read takes a slot written for it one to two link periods
@@ -695,6 +715,15 @@ module mh_xing_prop
       end
       if (lnk_edge && lnk_rst_n && locked && true_lock_r) begin
         a_act_ratio : assert (act_p == run_p && act_q == run_q);
+      end
+
+      // The schedule moves to another ratio only with the load strobe, and
+      // after a true lock it runs the ratio of the clocks
+      if (lnk_edge && lnk_rst_n && locked && next_ratio_r != now_ratio_r) begin
+        a_switch_with_load : assert (ratio_load && next_ratio_r == {ratio_p, ratio_q});
+      end
+      if (lnk_edge && lnk_rst_n && locked && true_lock_r) begin
+        a_sched_ratio : assert (now_ratio_r == {run_p, run_q});
       end
 
       // A sync fault stops the link side from the next link edge until the
@@ -782,12 +811,27 @@ module mh_xing_prop
       c_tx_take : cover (tx_take && tx_taken_r && tx_must);
       c_rx_take : cover (rx_take && rx_taken_r && rx_must);
       c_switch : cover (switch_done && xing_run);
-      c_tx_restart : cover (tx_take && restarted_r);
-      c_rx_restart : cover (rx_take && restarted_r);
-      c_sync_restart : cover (tx_take && rx_take && sync_restarted_r);
       c_switch_lap : cover (switched_r && tx_after_r >= 3'(XING_SLOTS) && rx_after_r >= 3'(XING_SLOTS));
-      c_switch_back : cover (switched_back_r && tx_take && rx_after_r != '0);
-      c_fab_reset_read : cover (lnk_edge && fab_wait_r && fab_wait_edges_r == 6'd2 && tx_rd_en);
+    end
+  end
+
+  // Reach restarts only where faults are allowed, and a change back only between two ratios
+  if (!STEADY) begin : g_fault_covers
+    always_ff @(posedge i_clk) begin
+      if (live) begin
+        c_tx_restart : cover (tx_take && restarted_r);
+        c_rx_restart : cover (rx_take && restarted_r);
+        c_sync_restart : cover (tx_take && rx_take && sync_restarted_r);
+        c_fab_reset_read : cover (lnk_edge && fab_wait_r && fab_wait_edges_r == 6'd2 && tx_rd_en);
+      end
+    end
+  end
+
+  if (P != P2 || Q != Q2) begin : g_switch_back_cover
+    always_ff @(posedge i_clk) begin
+      if (live) begin
+        c_switch_back : cover (switched_back_r && tx_take && rx_after_r != '0);
+      end
     end
   end
 
