@@ -15,7 +15,7 @@ SLANG_FLAGS := -Weverything -Werror -Wno-sign-compare -Wno-sign-conversion \
   -Wno-arith-op-mismatch -Wno-bitwise-op-mismatch -Wno-empty-output-connection \
   -Wno-unused-port
 
-.PHONY: all lint elab test latency coverage mutants formal model synth clean
+.PHONY: all lint elab test latency coverage mutants formal model synth gate clean
 
 all: lint elab test
 
@@ -62,6 +62,11 @@ formal:
 # Synthesize the full-size design for ASAP7 and time it at both corners
 synth:
 	syn/synth.sh $(BUILD)/synth
+
+# Check the synthesized netlist: one top-level case and reset from X (outside CI)
+NETLIST ?= $(BUILD)/synth/flow/results/asap7/mh_d2d/base/1_2_yosys.v
+gate:
+	dv/gate/run.sh $(NETLIST)
 
 # Model-check the link protocol and the register crossing (outside CI)
 model:
