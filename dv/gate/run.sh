@@ -30,13 +30,12 @@ netlist=$build/netlist.v
 echo "gate: netlist $source_netlist, $(grep -c '_ASAP7_75t_R ' "$netlist") cells," \
   "$(grep -c '^ *fakeram7_64x256 ' "$netlist") fakeram7_64x256 macros"
 
-# Verilator cannot read the sequential cells' UDP tables, so it takes the flow's flip-flop models
-vlt_cells=("$cells"/asap7sc7p5t_{AO,INVBUF,OA,SIMPLE}_RVT_*.v "$cells/dff.v" "$cells/empty.v")
-ivl_cells=("$cells"/*RVT*.v "$cells/empty.v")
+# Find a model for every cell of the netlist
+cell_models=("$cells"/*RVT*.v "$cells/empty.v")
 missing=$(grep -oE '^ *[A-Za-z0-9_]+_ASAP7_75t_(R|L|SL) ' "$netlist" | sort -u | while read -r cell; do
-  grep -q "^module $cell\b" "${vlt_cells[@]}" || echo "$cell"
+  grep -q "^module $cell\b" "${cell_models[@]}" || echo "$cell"
 done)
-[[ -z "$missing" ]] || fail "no Verilator model for: $missing"
+[[ -z "$missing" ]] || fail "no cell model for: $missing"
 
 measure() {
   /usr/bin/time -f "%e s, %M KB peak" -o "$1" "${@:2}"
@@ -51,9 +50,9 @@ mkdir -p "$obj"
 if measure "$build/tb_build.time" verilator --cc --exe --build -j 2 \
   -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN \
   --x-assign unique --x-initial unique \
-  --top-module mh_d2d "$netlist" dv/gate/fakeram7_64x256_model.v "${vlt_cells[@]}" \
-  -CFLAGS "-O1 -std=c++17 -I$root/dv/model -I$root/sw" -LDFLAGS -lz \
-  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1" \
+  --top-module mh_d2d "$netlist" dv/gate/fakeram7_64x256_model.v "${cell_models[@]}" \
+  -CFLAGS "-std=c++17 -I$root/dv/model -I$root/sw" -LDFLAGS -lz \
+  -MAKEFLAGS "VM_PARALLEL_BUILDS=1 OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
   -Mdir "$obj" -o mh_tb_gate \
   dv/tb/tb_main.cpp dv/tb/tb_bench.cpp dv/tb/tb_corners.cpp dv/tb/tb_regs.cpp dv/tb/tb_probe.cpp \
   dv/model/mh_tlm.cpp > "$build/tb_build.log" 2>&1; then
@@ -78,7 +77,7 @@ fi
 # Check 2: reset from X in Icarus, at 1/1 and at 1/4
 echo "gate: compiling the reset bench in Icarus"
 if measure "$build/reset_build.time" iverilog -g2012 -o "$build/reset.vvp" -s mh_gate_reset_tb \
-  dv/gate/mh_gate_reset_tb.sv dv/gate/fakeram7_64x256_model.v "$netlist" "${ivl_cells[@]}" \
+  dv/gate/mh_gate_reset_tb.sv dv/gate/fakeram7_64x256_model.v "$netlist" "${cell_models[@]}" \
   > "$build/reset_build.log" 2>&1; then
   echo "gate: reset bench compiled in $(cat "$build/reset_build.time")"
   for ratio in 1/1 1/4; do
