@@ -314,3 +314,75 @@ the nearest legal ratio above 1/4. ``c_crc_err_open_msg`` is reached when a
 CRC error arrives while a receive buffer holds part of a message. It shows
 that the lost flit carried a continuation, which is the tail in almost every
 case, but it does not decode the lost word.
+
+
+Netlist checks
+--------------
+
+``make gate`` runs ``dv/gate/run.sh`` on the netlist that ``make synth``
+writes, or on the one you name with ``NETLIST=``. It runs outside CI, because
+it needs a synthesized netlist and the ASAP7 cell models of the OpenROAD flow
+(``FLOW_HOME``). The script copies the netlist into ``build/gate`` first, so a
+new synthesis run cannot change it under the checks, and it fails when a tool,
+the netlist or a cell model is missing.
+
+The fakeram7_64x256 macros of the replay buffer have no simulation model in
+the PDK, so ``dv/gate/fakeram7_64x256_model.v`` stands in for them. It
+registers the read data at the clock edge and holds it through a write, as the
+wrapper's own RTL model does. An unknown enable or write address turns
+everything the access may have touched into X, so that an unknown control pin
+is seen downstream instead of passing as an idle cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 30 48
+
+   * - Check
+     - Simulator and start
+     - Passes when
+   * - Two-die testbench, case ``gate_1to1``
+     - Verilator, random initial state
+     - every message of 1,500 link cycles of traffic on both channels at 1/1
+       is delivered as the transaction-level model predicts, and the ID and
+       counter reads match
+   * - Reset from X, ``dv/gate/mh_gate_reset_tb.sv``, at 1/1 and 1/4
+     - Icarus, every flip-flop and macro word X
+     - every control output is known from the first edge of its own domain
+       that samples its reset low, through 200 link cycles after the release,
+       and an ID read after the release returns 0x4D480100 without PSLVERR
+       within 28 link cycles plus 28 APB cycles
+
+The testbench builds unchanged against the netlist, because it reaches the
+design through its ports only. Verilator cannot read the tables of the
+sequential cells, so it takes the flow's flip-flop models (``dff.v``), and its
+build takes about half an hour and 4 GB.
+
+The reset bench holds all three resets low from time zero for
+floor(2q/p) + 8 link cycles. That covers the longest time a link reset takes
+to take effect and its shortest stay in reset. Each reset is released just
+after an edge of its own clock, and the APB clock (100 MHz) is unrelated to
+the other two. The control outputs are checked in the middle of every cycle
+of their domain:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Domain
+     - Outputs
+   * - link
+     - ``o_phy_tx_valid``, ``o_phy_link_en``, ``o_irq``, ``o_ratio_load``
+   * - fabric
+     - ``o_msg_tx_ready``, ``o_msg_rx_valid``, ``o_axis_tx_tready``,
+       ``o_axis_rx_tvalid``, ``o_axis_rx_tlast``
+   * - APB
+     - ``o_apb_pready``, ``o_apb_pslverr``
+
+The bench also expects the fabric ready and valid outputs low at every edge
+that samples the fabric reset low, and PREADY and PSLVERR low at every edge
+that samples the APB reset low. It prints the first 40 unknown samples with
+their edge, and for each output the edges it checked and the first and last
+edge at which it was unknown. Note that the rule for the link outputs is
+stricter than the power-up clause of the Resets section of the interface
+specification, which lets them stay unknown until the first link reset has
+taken effect.

@@ -78,6 +78,7 @@ make lint elab test formal coverage mutants
 | `make latency` | the worst uncontended latency for every tested ratio pair |
 | `make synth` | synthesis for ASAP7 with the OpenROAD flow and static timing at both corners (outside CI) |
 | `make model` | the rumur protocol and register-crossing models (outside CI) |
+| `make gate` | the two-die testbench on the synthesized netlist, and reset from X on it in Icarus (outside CI) |
 
 Each test writes its log to `build/logs/`. A test named in
 `dv/tests/known_issues` still runs, but its failure does not fail the run.
