@@ -121,6 +121,7 @@ module mh_gate_reset_tb;
     apb_pslverr
   };
 
+  // Names and domains run from bit 0, the last in the list above
   string names[OUTPUTS] = '{
       "o_apb_pslverr",
       "o_apb_pready",
@@ -155,7 +156,7 @@ module mh_gate_reset_tb;
     end
   endtask
 
-  // Link clock, edge n at n periods
+  // Link clock, first edge after half a period
   initial begin
     forever begin
       #(LINK_PERIOD / 2) lnk_clk = 1'b1;
