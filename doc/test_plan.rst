@@ -353,9 +353,8 @@ is seen downstream instead of passing as an idle cycle.
        within 28 link cycles plus 28 APB cycles
 
 The testbench builds unchanged against the netlist, because it reaches the
-design through its ports only. Verilator cannot read the tables of the
-sequential cells, so it takes the flow's flip-flop models (``dff.v``), and its
-build takes about half an hour and 4 GB.
+design through its ports only. Both simulators read the same stock RVT cell
+models of the platform and ``empty.v``.
 
 The reset bench holds all three resets low from time zero for
 floor(2q/p) + 8 link cycles. That covers the longest time a link reset takes

@@ -43,7 +43,9 @@ measure() {
 
 results=()
 
-# Check 1: the two-die testbench against the netlist
+# Check 1: the two-die testbench against the netlist. The model is compiled file by file without
+# optimization, because with Verilator's default of one compile unit per job each unit grew past
+# 3.5 GB within minutes on a netlist of this size.
 echo "gate: building the two-die testbench on the netlist in Verilator"
 obj=$build/tb_obj
 mkdir -p "$obj"
@@ -52,7 +54,7 @@ if measure "$build/tb_build.time" verilator --cc --exe --build -j 2 \
   --x-assign unique --x-initial unique \
   --top-module mh_d2d "$netlist" dv/gate/fakeram7_64x256_model.v "${cell_models[@]}" \
   -CFLAGS "-std=c++17 -I$root/dv/model -I$root/sw" -LDFLAGS -lz \
-  -MAKEFLAGS "VM_PARALLEL_BUILDS=1 OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
+  --output-groups 0 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
   -Mdir "$obj" -o mh_tb_gate \
   dv/tb/tb_main.cpp dv/tb/tb_bench.cpp dv/tb/tb_corners.cpp dv/tb/tb_regs.cpp dv/tb/tb_probe.cpp \
   dv/model/mh_tlm.cpp > "$build/tb_build.log" 2>&1; then
