@@ -136,6 +136,20 @@ with 32,554 flip-flops, a worst setup slack of +461 ps at the slow corner at
 replay-RAM data pins, which is before clock-tree synthesis and hold repair.
 These are pre-placement figures without wire delay. No layout has been run.
 
+`make gate` checks the synthesized netlist with the platform's cell models
+(see the test plan, section Netlist checks). On the netlist of the present RTL
+(203,759 cells), the two-die testbench passed `gate_1to1` in Verilator: 3,012
+messages over 2,100 link cycles at 1/1, each checked against the model, in
+258 s. Building it took about 18 minutes of Verilator at 4.7 GB and 13 minutes
+of compiling. The reset check fails in Icarus at 1/1 and at 1/4. From X, the
+reset controller's internal link reset never becomes known, because
+`mh_rstc` enters its reset state only once `i_stopped` is high, and
+`i_stopped` comes from `mh_rseq` registers that only that internal reset
+clears. The link-domain outputs therefore stay unknown through and after the
+reset, and the fabric and APB outputs turn unknown a few cycles after their
+resets end. The two-state RTL simulation cannot show this, because every
+register starts at 0 or 1 there.
+
 ## Known issues
 
 | Item | Reason |
@@ -143,6 +157,7 @@ These are pre-placement figures without wire delay. No layout has been run.
 | `top_reset_link_split_1_4` fails | After a link reset of die A at 1/4, die B does not count the unfinished message head it held as lost. |
 | `top_ratio_change_replay_s2050` fails | The message port stalls 266 link cycles after a ratio change with 1/100 corruption. The stall starts over 300 link cycles after the change and may come from a lost NAK waiting for the 256-cycle replay timeout rather than from the change; this has not been separated. |
 | Register-crossing model undecided | `make model` does not decide the register crossing handshake at its six flush steps within five minutes, so that check fails. At four steps it finds the known failure. |
+| `make gate` reset from X fails | From X, the netlist's internal link reset never becomes known, so the control outputs are unknown after reset at 1/1 and 1/4 (see Synthesis). |
 | Power-up outputs | Until the first link reset has taken effect (at most floor(2q/p) + 4 link cycles), the link-domain outputs other than `o_ratio_load` come from unreset logic. |
 | Cover points not reached | Three cover points of the test plan have no test that reaches them yet (`dv/coverage/known_unhit.txt` gives each reason). |
 | Layout | `make pnr` is not written, and the design (about 204,000 cells) is past the flow's 40,000-cell limit for one run. |
