@@ -959,7 +959,10 @@ transfer. A link-domain reset therefore takes effect in two steps. A request
 of any length, even one link cycle, is latched. The adapter first stops the
 fabric side of the crossings and then resets the link logic, at most
 floor(2q/p) + 4 link edges after the first edge that samples ``i_lnk_rst_n``
-low (12 at 1/4, 6 at 7/8 and 1/1). The link logic stays in reset for at least
+low (12 at 1/4, 6 at 7/8 and 1/1). If the link logic has not seen the fabric
+side stop by then, as at power-up before its own flops are reset, it enters
+reset anyway, because the fabric side has stopped by that edge at the ratio on
+``i_ratio_p`` and ``i_ratio_q``. The link logic stays in reset for at least
 4 link cycles and until ``i_lnk_rst_n`` is high. The transmit ports may accept
 until the link logic enters reset, and those messages are lost with the
 transmit queues. The fabric clock must run while ``i_lnk_rst_n`` is low.

@@ -74,6 +74,8 @@ module mh_rseq_prop
   mh_rstc u_rstc (
       .i_clk    (i_clk),
       .i_rst_n  (i_lnk_rst_n),
+      .i_run_p  (RATIO_BITS'(P)),
+      .i_run_q  (RATIO_BITS'(Q)),
       .o_stop   (stop),
       .i_stopped(stopped),
       .o_rst_n  (lnk_rst_n),

@@ -321,6 +321,8 @@ module mh_xing_prop
   mh_rstc u_rstc (
       .i_clk    (lnk_clk),
       .i_rst_n  (i_lnk_rst_n),
+      .i_run_p  (run_p),
+      .i_run_q  (run_q),
       .o_stop   (stop),
       .i_stopped(stopped),
       .o_rst_n  (lnk_rst_n),

@@ -180,6 +180,8 @@ module mh_d2d
   mh_rstc u_rstc (
       .i_clk    (i_lnk_clk),
       .i_rst_n  (i_lnk_rst_n),
+      .i_run_p  (i_ratio_p),
+      .i_run_q  (i_ratio_q),
       .o_stop   (lnk_stop),
       .i_stopped(fab_stopped),
       .o_rst_n  (lnk_rst_n),

@@ -313,7 +313,9 @@ module mh_rseq
       plan_r     <= plan_nxt;
       next_r     <= next_nxt;
       now_r      <= now_nxt;
-      fab_go_r   <= plan_r.slot && plan_r.first && !halt;
+      // Pass no start to the fabric half during a stop, so that it is known
+      // stopped within the reset controller's wait even from power-up
+      fab_go_r   <= plan_r.slot && plan_r.first && !halt && !i_stop;
       xing_run_r <= !halt && (xing_run_r || (plan_r.slot && plan_r.first));
       sync_err_r <= sync_bad;
     end
@@ -489,7 +491,9 @@ module mh_rseq
       .o_q    (armed)
   );
 
-  // A start planned before the stop still reaches the fabric half
+  // Report no stop in the cycle of a start planned before the stop. Such a
+  // start is not passed on to the fabric half, because fab_go_r stays low
+  // while the stop is up.
   assign o_stopped   = fab_stopped && !(plan_r.slot && plan_r.first && plan_r.fresh);
 
   // fab_go_r is high only in link cycle q-1 before a start, so it is seen by

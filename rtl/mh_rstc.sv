@@ -1,10 +1,16 @@
 // Link-domain reset controller
 
-module mh_rstc #(
+module mh_rstc
+  import mh_pkg::*;
+#(
     parameter int unsigned RESET_CYCLES = 4
 ) (
     input logic i_clk,
     input logic i_rst_n,
+
+    // Ratio that the clock generator runs
+    input logic [RATIO_BITS-1:0] i_run_p,
+    input logic [RATIO_BITS-1:0] i_run_q,
 
     // Port close through the sequencer
     output logic o_stop,
@@ -17,8 +23,10 @@ module mh_rstc #(
     output logic o_out_en
 );
 
-  localparam int unsigned COUNT_BITS = $clog2(RESET_CYCLES);
-  localparam logic [COUNT_BITS-1:0] COUNT_LAST = COUNT_BITS'(RESET_CYCLES - 1);
+  localparam int unsigned AGE_BITS = RESET_CYCLES - 1;
+  localparam int unsigned SPAN_MAX = 8;
+  localparam int unsigned STOP_EXTRA = 4;
+  localparam int unsigned STOP_WAIT = SPAN_MAX + STOP_EXTRA;
 
   // Each state bit drives one output straight from its flop
   typedef enum logic [1:0] {
@@ -28,58 +36,57 @@ module mh_rstc #(
   } rstc_state_e;
 
   rstc_state_e state_r;
-  rstc_state_e state_nxt;
-  logic [COUNT_BITS-1:0] count_r;
+  logic stop_bit_nxt;
+  logic reset_bit_nxt;
+  logic [AGE_BITS-1:0] reset_age_r;
   logic count_done;
+  logic leave;
+  logic [STOP_WAIT-1:0] stop_age_r;
+  logic [STOP_WAIT-1:0] wait_select;
+  logic wait_done;
+  logic fab_stopped;
   logic out_en_r;
 
-  assign count_done = (count_r == COUNT_LAST);
-
-  // Latch a reset request of any length, close the ports, and reset the link
-  // domain only once the fabric half is seen stopped
+  // Pick the stop wait, floor(2q/p) + 4 link edges
   always_comb begin
-    state_nxt = state_r;
-    case (state_r)
-      RSTC_RUN: begin
-        if (!i_rst_n) begin
-          state_nxt = RSTC_STOP;
-        end
+    wait_select = '0;
+    for (int unsigned span = 2; span <= SPAN_MAX; span++) begin
+      if ((span + 1) * i_run_p > {i_run_q, 1'b0} && span * i_run_p <= {i_run_q, 1'b0}) begin
+        wait_select[span+STOP_EXTRA-1] = 1'b1;
       end
-
-      RSTC_STOP: begin
-        if (i_stopped) begin
-          state_nxt = RSTC_RESET;
-        end
-      end
-
-      RSTC_RESET: begin
-        if (count_done && i_rst_n) begin
-          state_nxt = RSTC_RUN;
-        end
-      end
-
-      default: state_nxt = RSTC_STOP;
-    endcase
-  end
-
-  // The request input is also this unit's reset. It leaves the state in
-  // RSTC_STOP or RSTC_RESET from any value, so a reset held from power-up
-  // never skips the port close.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      state_r <= (state_nxt == RSTC_RESET) ? RSTC_RESET : RSTC_STOP;
-    end else begin
-      state_r <= state_nxt;
     end
   end
 
-  // Count the cycles spent in reset
+  // Age the stop. The flops have no reset because the stop itself forces
+  // them, so they are known from power-up once the stop has been held long
+  // enough, even while the state below is still unknown.
   always_ff @(posedge i_clk) begin
-    if (state_r != RSTC_RESET) begin
-      count_r <= '0;
-    end else if (!count_done) begin
-      count_r <= count_r + 1'b1;
-    end
+    stop_age_r <= {stop_age_r[STOP_WAIT-2:0], 1'b1} & {STOP_WAIT{o_stop}};
+  end
+
+  assign wait_done   = |(stop_age_r & wait_select);
+
+  // Take the fabric half as stopped once the wait is over, by which time a
+  // cleared allow has stopped it at any valid ratio. This only matters at
+  // power-up, while the stop report is still unknown. Otherwise the report
+  // always comes first.
+  assign fab_stopped = i_stopped || wait_done;
+
+  // Age the internal reset the same way
+  always_ff @(posedge i_clk) begin
+    reset_age_r <= {reset_age_r[AGE_BITS-2:0], state_r[1]};
+  end
+
+  assign count_done = &{reset_age_r, state_r[1]};
+
+  // Next state as plain gates, so that known terms settle it from an unknown
+  // state. A request forces the stop bit and the wait forces the reset bit.
+  assign leave = state_r[1] && count_done && i_rst_n;
+  assign stop_bit_nxt = !i_rst_n || ((state_r[0] || state_r[1]) && !leave);
+  assign reset_bit_nxt = !leave && (state_r[1] || (state_r[0] && fab_stopped));
+
+  always_ff @(posedge i_clk) begin
+    state_r <= rstc_state_e'({reset_bit_nxt, stop_bit_nxt});
   end
 
   // Turn the outputs off at the first edge that samples a request, and on
@@ -89,7 +96,7 @@ module mh_rstc #(
     if (!i_rst_n) begin
       out_en_r <= 1'b0;
     end else begin
-      out_en_r <= (state_nxt == RSTC_RUN);
+      out_en_r <= !stop_bit_nxt && !reset_bit_nxt;
     end
   end
 
@@ -100,11 +107,25 @@ module mh_rstc #(
 
 `ifndef SYNTHESIS
 
-  // The link domain is reset only after a stop seen through
+  // Note the first edge without a stop, which clears the wait flops. The
+  // flag starts low in simulation, since the request can be held from time 0.
+  /* verilator lint_off PROCASSINIT */
+  logic ran_r = 1'b0;
+
+  always_ff @(posedge i_clk) begin
+    if (!o_stop) begin
+      ran_r <= 1'b1;
+    end
+  end
+  /* verilator lint_on PROCASSINIT */
+
+  // Once the wait flops have been cleared, the link domain is reset only
+  // after a stop seen through, so the wait never decides alone. The first
+  // reset from power-up is exempt, because those flops start at any value.
   a_reset_after_stop :
-  assert property (@(posedge i_clk) $rose(
+  assert property (@(posedge i_clk) ($rose(
       state_r == RSTC_RESET
-  ) |-> $past(
+  ) && ran_r) |-> $past(
       state_r == RSTC_STOP && i_stopped
   ));
 

@@ -169,6 +169,8 @@ module tb_rseq_xing;
   mh_rstc u_rstc (
       .i_clk    (lnk_clk),
       .i_rst_n  (lnk_rst_n),
+      .i_run_p  (RATIO_BITS'(cur_p)),
+      .i_run_q  (RATIO_BITS'(cur_q)),
       .o_stop   (stop),
       .i_stopped(stopped),
       .o_rst_n  (lnk_int_rst_n),
