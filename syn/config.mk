@@ -1,8 +1,9 @@
 # OpenROAD flow configuration for mh_d2d on ASAP7
 
 export PLATFORM = asap7
-export DESIGN_NAME = mh_d2d
-export DESIGN_NICKNAME = mh_d2d
+# The block, or one unit of it laid out alone
+export DESIGN_NAME ?= mh_d2d
+export DESIGN_NICKNAME = $(DESIGN_NAME)
 
 export PROJECT_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
@@ -13,6 +14,20 @@ export SDC_FILE = $(PROJECT_DIR)/syn/constraints.sdc
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
+
+# Unit parameters as the block sets them. A crossing carries one 267-bit
+# mh_tx_slot_t or mh_rx_slot_t, and KIND 0 is the message channel, 1 the stream.
+# RXBUF_BEATS reduces the receive buffer of a unit run below the block's 128.
+KIND ?= 0
+ifeq ($(DESIGN_NAME),mh_xing)
+export VERILOG_TOP_PARAMS = WIDTH 267
+endif
+ifeq ($(DESIGN_NAME),mh_chan)
+export VERILOG_TOP_PARAMS = KIND $(KIND)
+endif
+ifeq ($(DESIGN_NAME)$(if $(RXBUF_BEATS),x),mh_unpack_rxbufx)
+export VERILOG_TOP_PARAMS = BEATS $(RXBUF_BEATS)
+endif
 
 # Replay buffer macros
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_64x256.lef

@@ -1,39 +1,98 @@
 # Moosehead-D2D timing constraints (ASAP7 units: ps)
 
-current_design mh_d2d
+set design $::env(DESIGN_NAME)
+current_design $design
 
 # The flow takes the period for abc from the first clk_period line
 set clk_period 3125
 set apb_period 10000
-set io_max 0.40
-set io_min 0.05
 
-# Clocks
-create_clock -name lnk_clk -period $clk_period [get_ports i_lnk_clk]
-create_clock -name apb_clk -period $apb_period [get_ports i_apb_clk]
+# Clocks of the block and of each unit, by port name
+proc clock_on { name period port } {
+  if { [llength [get_ports -quiet $port]] > 0 } {
+    create_clock -name $name -period $period [get_ports $port]
+  }
+}
+
+clock_on lnk_clk $clk_period i_lnk_clk
+clock_on lnk_clk $clk_period i_clk
+clock_on apb_clk $apb_period i_apb_clk
 
 # The fabric clock runs at p/q of the link clock from the same PLL. It is timed
 # at the link period as a synchronous partner, which is its worst case at 1/1.
-create_clock -name fab_clk -period $clk_period [get_ports i_fab_clk]
+clock_on fab_clk $clk_period i_fab_clk
+
+# A crossing alone is timed in its transmit direction, written by the fabric
+# and read by the link. The receive direction is its mirror at the same period.
+clock_on fab_clk $clk_period i_wr_clk
+clock_on lnk_clk $clk_period i_rd_clk
 
 # The APB clock is unrelated to the PLL; its paths cross on synchronizers only
-set_clock_groups -asynchronous -group {lnk_clk fab_clk} -group {apb_clk}
+if { [llength [get_clocks -quiet apb_clk]] > 0 } {
+  set_clock_groups -asynchronous -group [get_clocks -quiet {lnk_clk fab_clk}] \
+    -group [get_clocks apb_clk]
+}
 
-# Port groups by domain
-set link_inputs [get_ports {i_lnk_rst_n i_lnk_sync i_ratio_p* i_ratio_q* i_phy_rx_* i_phy_link_up}]
-set link_outputs [get_ports {o_ratio_* o_phy_* o_irq}]
-set fab_inputs [get_ports {i_fab_rst_n i_msg_* i_axis_*}]
-set fab_outputs [get_ports {o_msg_* o_axis_*}]
-set apb_inputs [get_ports {i_apb_rst_n i_apb_psel i_apb_penable i_apb_pwrite i_apb_paddr* i_apb_pwdata* i_apb_pstrb* i_apb_pprot*}]
-set apb_outputs [get_ports {o_apb_*}]
+# Domain of each data port, for the block and for each unit laid out alone
+proc port_domain { design port } {
+  set rules {
+    mh_d2d {fab {i_fab_rst_n i_msg_* o_msg_* i_axis_* o_axis_*} apb {i_apb_*}}
+    mh_chan {fab {*}}
+    mh_rseq {fab {i_fab_rst_n o_fab_*}}
+    mh_xing {fab {i_wr_*}}
+    mh_regs {apb {i_apb_rst_n i_p* o_p*}}
+  }
+  if { [dict exists $rules $design] } {
+    dict for {domain patterns} [dict get $rules $design] {
+      foreach pattern $patterns {
+        if { [string match $pattern $port] } {
+          return $domain
+        }
+      }
+    }
+  }
+  return lnk
+}
+
+set clock_ports {i_lnk_clk i_clk i_fab_clk i_apb_clk i_wr_clk i_rd_clk}
+foreach domain {lnk fab apb} {
+  set inputs($domain) {}
+  set outputs($domain) {}
+}
+foreach port [all_inputs] {
+  set name [get_name $port]
+  if { [lsearch -exact $clock_ports $name] < 0 } {
+    lappend inputs([port_domain $design $name]) $port
+  }
+}
+foreach port [all_outputs] {
+  lappend outputs([port_domain $design [get_name $port]]) $port
+}
+
+# Ports of the block get 40% of the period outside it. A unit laid out alone
+# gives 30% to the unit on the far side of each port, which leaves 70% for a
+# path between a port and a register and 40% for a path through the unit.
+# Outputs must hold for as long as inputs are assumed to, so that hold is
+# covered from one unit into the next.
+if { $design eq "mh_d2d" } {
+  set io_max 0.40
+  set in_min 0.05
+  set out_min 0.05
+} else {
+  set io_max 0.30
+  set in_min 0.02
+  set out_min -0.02
+}
 
 # Separate minimum and maximum delays on every port
-foreach {clock period inputs outputs} [list \
-    lnk_clk $clk_period $link_inputs $link_outputs \
-    fab_clk $clk_period $fab_inputs $fab_outputs \
-    apb_clk $apb_period $apb_inputs $apb_outputs] {
-  set_input_delay -max [expr {$period * $io_max}] -clock $clock $inputs
-  set_input_delay -min [expr {$period * $io_min}] -clock $clock $inputs
-  set_output_delay -max [expr {$period * $io_max}] -clock $clock $outputs
-  set_output_delay -min [expr {$period * $io_min}] -clock $clock $outputs
+foreach {domain clock period} [list lnk lnk_clk $clk_period fab fab_clk $clk_period \
+    apb apb_clk $apb_period] {
+  if { [llength $inputs($domain)] > 0 } {
+    set_input_delay -max [expr {$period * $io_max}] -clock $clock $inputs($domain)
+    set_input_delay -min [expr {$period * $in_min}] -clock $clock $inputs($domain)
+  }
+  if { [llength $outputs($domain)] > 0 } {
+    set_output_delay -max [expr {$period * $io_max}] -clock $clock $outputs($domain)
+    set_output_delay -min [expr {$period * $out_min}] -clock $clock $outputs($domain)
+  }
 }

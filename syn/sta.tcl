@@ -1,4 +1,4 @@
-# Static timing of the synthesized mh_d2d
+# Static timing of the synthesized block or unit
 
 source $::env(SCRIPTS_DIR)/util.tcl
 
@@ -56,6 +56,9 @@ puts $summary ""
 
 # Report worst setup slack for each clock pair at the slow corner, with and without ports
 proc pair_slack { from to } {
+  if { [llength $from] == 0 || [llength $to] == 0 } {
+    return "no paths"
+  }
   set ends [find_timing_paths -from $from -to $to -path_delay max -scenes $::slow \
     -group_path_count 1 -endpoint_path_count 1]
   if { [llength $ends] == 0 } {
@@ -73,6 +76,9 @@ foreach {launch capture} {
   fab_clk fab_clk
   apb_clk apb_clk
 } {
+  if { [llength [get_clocks -quiet $launch]] == 0 || [llength [get_clocks -quiet $capture]] == 0 } {
+    continue
+  }
   set all [pair_slack [get_clocks $launch] [get_clocks $capture]]
   set internal [pair_slack [all_registers -clock_pins -clock $launch] \
     [all_registers -data_pins -clock $capture]]

@@ -1,14 +1,16 @@
 #!/usr/bin/env bash
-# Synthesis and static timing of mh_d2d
+# Synthesis and static timing of mh_d2d or one of its units
 
 set -euo pipefail
 
 root=$(cd "$(dirname "${BASH_SOURCE[0]}")/.." && pwd)
 build=$(mkdir -p "${1:-$root/build/synth}" && cd "${1:-$root/build/synth}" && pwd)
 jobs=${JOBS:-4}
+design=${DESIGN_NAME:-mh_d2d}
+kind=${KIND:-0}
 
 fail() {
-  echo "synth: FAIL: $*" >&2
+  echo "synth: FAIL: $design: $*" >&2
   exit 1
 }
 
@@ -35,18 +37,20 @@ echo "synth: snapshot of revision $(head -1 "$build/snapshot/revision.txt")," \
 
 flow=(make -C "$FLOW_HOME" --no-print-directory
   DESIGN_CONFIG="$root/syn/config.mk"
+  DESIGN_NAME="$design"
+  KIND="$kind"
   WORK_HOME="$build/flow"
   RTL_ROOT="$build/snapshot"
   NUM_CORES="$jobs")
 
 # Run the stock synthesis step
-echo "synth: running Yosys through the OpenROAD flow, log in $build/flow/logs"
+echo "synth: $design: running Yosys through the OpenROAD flow, log in $build/flow/logs"
 "${flow[@]}" synth > "$build/flow.log" 2>&1 || {
   tail -n 30 "$build/flow.log" >&2
   fail "flow synthesis stopped, see $build/flow.log"
 }
-results="$build/flow/results/asap7/mh_d2d/base"
-reports="$build/flow/reports/asap7/mh_d2d/base"
+results="$build/flow/results/asap7/$design/base"
+reports="$build/flow/reports/asap7/$design/base"
 [[ -s "$results/1_2_yosys.v" ]] || fail "no netlist in $results"
 [[ -s "$reports/synth_stat.txt" ]] || fail "no cell statistics in $reports"
 
@@ -65,11 +69,13 @@ cells=$(awk '/^ *[0-9]+ +[0-9.E+-]+ +cells$/ {print $1; exit}' "$reports/synth_s
 [[ "$cells" =~ ^[0-9]+$ ]] || fail "cell count not found in synth_stat.txt"
 flops=$(awk '/^ *[0-9]+ +[0-9.E+-]+ +DFF/ {sum += $1} END {print sum + 0}' "$reports/synth_stat.txt")
 macros=$(grep -c '^ *fakeram7_64x256 ' "$results/1_2_yosys.v" || true)
-[[ "$macros" -gt 0 ]] || fail "the replay buffer did not map to fakeram7_64x256 macros"
+if [[ "$design" =~ ^(mh_d2d|mh_retry|mh_ram_sp)$ && "$macros" -eq 0 ]]; then
+  fail "the replay buffer did not map to fakeram7_64x256 macros"
+fi
 echo
 echo "Cells: $cells, of which $flops flip-flops"
 echo "Memory macros: $macros fakeram7_64x256"
-grep -E '^ *fakeram7_64x256 ' "$results/1_2_yosys.v" | awk '{sub(/^\\/, "", $2); print "  " $2}'
+grep -E '^ *fakeram7_64x256 ' "$results/1_2_yosys.v" | awk '{sub(/^\\/, "", $2); print "  " $2}' || true
 
 # Print the timing summary, which must hold every section
 for section in "Worst slack per corner" "Worst setup slack per clock pair" "Worst setup paths"; do
