@@ -3,6 +3,9 @@
 module mh_unpack_rxbuf
   import mh_pkg::*;
 #(
+    // A power of two and a multiple of eight. The block keeps the default,
+    // and a layout run of this unit alone may take a smaller one.
+    parameter  int unsigned BEATS     = RX_BUF_BEATS,
     localparam int unsigned SLOT_BITS = $clog2(FLIT_SLOTS + 1)
 ) (
     input logic i_clk,
@@ -29,10 +32,11 @@ module mh_unpack_rxbuf
 
   localparam int unsigned BANKS = 8;
   localparam int unsigned BANK_BITS = $clog2(BANKS);
-  localparam int unsigned BANK_ROWS = RX_BUF_BEATS / BANKS;
+  localparam int unsigned CREDITS = BEATS / MSG_BEATS;
+  localparam int unsigned BANK_ROWS = BEATS / BANKS;
   localparam int unsigned ROW_BITS = $clog2(BANK_ROWS);
-  localparam int unsigned PTR_BITS = $clog2(RX_BUF_BEATS);
-  localparam int unsigned COUNT_BITS = $clog2(RX_BUF_BEATS + 1);
+  localparam int unsigned PTR_BITS = $clog2(BEATS);
+  localparam int unsigned COUNT_BITS = $clog2(BEATS + 1);
   localparam int unsigned HEAD_BITS = $clog2(MSG_BEATS);
 
   // Beat marks, stored beside each beat
@@ -232,7 +236,7 @@ module mh_unpack_rxbuf
   end
 
   // Report the clean-up
-  assign o_clean_free = RCRED_BITS'(RX_CREDITS) - RCRED_BITS'(messages_r);
+  assign o_clean_free = RCRED_BITS'(CREDITS) - RCRED_BITS'(messages_r);
   assign o_lost_msg   = i_clean & (fill_r != complete_r);
 
 `ifndef SYNTHESIS
@@ -256,7 +260,7 @@ module mh_unpack_rxbuf
   // Overflow and underflow
   a_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      accept |-> 32'(fill_r) + 32'(i_wr_count) <= RX_BUF_BEATS)
+      accept |-> 32'(fill_r) + 32'(i_wr_count) <= BEATS)
   else $error("receive buffer overflow");
 
   a_no_underflow :
@@ -264,7 +268,7 @@ module mh_unpack_rxbuf
   else $error("retire without a complete message");
 
   a_fill_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(fill_r) <= RX_BUF_BEATS)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(fill_r) <= BEATS)
   else $error("fill count out of range");
 
   a_complete_bound :
@@ -273,7 +277,7 @@ module mh_unpack_rxbuf
 
   // Credits cover the complete messages held
   a_messages_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(messages_r) <= RX_CREDITS)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(messages_r) <= CREDITS)
   else $error("more complete messages than credits");
 
   a_messages_empty :
