@@ -15,7 +15,7 @@ SLANG_FLAGS := -Weverything -Werror -Wno-sign-compare -Wno-sign-conversion \
   -Wno-arith-op-mismatch -Wno-bitwise-op-mismatch -Wno-empty-output-connection \
   -Wno-unused-port
 
-.PHONY: all lint elab test latency coverage mutants formal model synth clean
+.PHONY: all lint elab test latency coverage mutants formal model synth synth-units pnr clean
 
 all: lint elab test
 
@@ -62,6 +62,14 @@ formal:
 # Synthesize the full-size design for ASAP7 and time it at both corners
 synth:
 	syn/synth.sh $(BUILD)/synth
+
+# Synthesize each unit alone with the same flow, for cells and flip-flops per unit
+synth-units:
+	syn/units.sh $(BUILD)/units
+
+# Lay out the block unit by unit and check every run (outside CI)
+pnr:
+	syn/pnr.sh $(BUILD)/pnr
 
 # Model-check the link protocol and the register crossing (outside CI)
 model:

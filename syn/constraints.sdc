@@ -27,6 +27,11 @@ clock_on fab_clk $clk_period i_fab_clk
 clock_on fab_clk $clk_period i_wr_clk
 clock_on lnk_clk $clk_period i_rd_clk
 
+# Time a unit without a clock port, the CRC network, against a virtual link clock
+if { [llength [all_clocks]] == 0 } {
+  create_clock -name lnk_clk -period $clk_period
+}
+
 # The APB clock is unrelated to the PLL; its paths cross on synchronizers only
 if { [llength [get_clocks -quiet apb_clk]] > 0 } {
   set_clock_groups -asynchronous -group [get_clocks -quiet {lnk_clk fab_clk}] \
@@ -36,7 +41,7 @@ if { [llength [get_clocks -quiet apb_clk]] > 0 } {
 # Domain of each data port, for the block and for each unit laid out alone
 proc port_domain { design port } {
   set rules {
-    mh_d2d {fab {i_fab_rst_n i_msg_* o_msg_* i_axis_* o_axis_*} apb {i_apb_*}}
+    mh_d2d {fab {i_fab_rst_n i_msg_* o_msg_* i_axis_* o_axis_*} apb {i_apb_* o_apb_*}}
     mh_chan {fab {*}}
     mh_rseq {fab {i_fab_rst_n o_fab_*}}
     mh_xing {fab {i_wr_*}}
@@ -72,27 +77,44 @@ foreach port [all_outputs] {
 # Ports of the block get 40% of the period outside it. A unit laid out alone
 # gives 30% to the unit on the far side of each port, which leaves 70% for a
 # path between a port and a register and 40% for a path through the unit.
-# Outputs must hold for as long as inputs are assumed to, so that hold is
-# covered from one unit into the next.
 if { $design eq "mh_d2d" } {
   set io_max 0.40
   set in_min 0.05
   set out_min 0.05
 } else {
   set io_max 0.30
-  set in_min 0.02
-  set out_min -0.02
+  set in_min 0.0
+  set out_min 0.0
+}
+
+# Unit port delays count from the clock at one of the unit's own registers,
+# because in the block the unit on the far side sits on the same clock tree.
+# Without it, hold at an input is checked against the whole insertion delay
+# and the repair buffers every input of the replay RAM. A unit input may change
+# as soon as that clock arrives, and a unit output must hold until then, so
+# hold is covered from one unit into the next.
+proc reference { design clock } {
+  if { $design eq "mh_d2d" } {
+    return {}
+  }
+  set pins [all_registers -edge_triggered -clock_pins -clock $clock]
+  if { [llength $pins] == 0 } {
+    return {}
+  }
+  return [list -reference_pin [lindex $pins 0]]
 }
 
 # Separate minimum and maximum delays on every port
 foreach {domain clock period} [list lnk lnk_clk $clk_period fab fab_clk $clk_period \
     apb apb_clk $apb_period] {
   if { [llength $inputs($domain)] > 0 } {
-    set_input_delay -max [expr {$period * $io_max}] -clock $clock $inputs($domain)
-    set_input_delay -min [expr {$period * $in_min}] -clock $clock $inputs($domain)
+    set ref [reference $design $clock]
+    set_input_delay -max [expr {$period * $io_max}] -clock $clock {*}$ref $inputs($domain)
+    set_input_delay -min [expr {$period * $in_min}] -clock $clock {*}$ref $inputs($domain)
   }
   if { [llength $outputs($domain)] > 0 } {
-    set_output_delay -max [expr {$period * $io_max}] -clock $clock $outputs($domain)
-    set_output_delay -min [expr {$period * $out_min}] -clock $clock $outputs($domain)
+    set ref [reference $design $clock]
+    set_output_delay -max [expr {$period * $io_max}] -clock $clock {*}$ref $outputs($domain)
+    set_output_delay -min [expr {$period * $out_min}] -clock $clock {*}$ref $outputs($domain)
   }
 }

@@ -1,0 +1,119 @@
+# Sign-off checks of one routed run
+
+source $::env(SCRIPTS_DIR)/load.tcl
+
+set results $::env(RESULTS_DIR)
+set reports $::env(REPORTS_DIR)
+set summary_file $reports/pnr_check.txt
+set failures {}
+
+proc fail { text } {
+  lappend ::failures $text
+  puts "pnr_check: FAIL: $text"
+}
+
+proc note { channel text } {
+  puts $channel $text
+  puts "pnr_check: $text"
+}
+
+# Require the flow's final outputs
+foreach file [list $results/6_final.odb $results/6_final.sdc $results/6_final.spef \
+    $reports/5_route_drc.rpt] {
+  if { ![file exists $file] } {
+    puts "pnr_check: FAIL: [file tail $file] is missing"
+    exit 1
+  }
+}
+
+# Load the routed design with its extracted parasitics
+load_design 6_final.odb 6_final.sdc
+set_propagated_clock [all_clocks]
+read_spef $results/6_final.spef
+set summary [open $summary_file w]
+puts $summary "design $::env(DESIGN_NAME)"
+
+# Count the standard cells, without fill, tap and decap
+set cells 0
+set macros 0
+foreach inst [[ord::get_db_block] getInsts] {
+  set master [$inst getMaster]
+  if { [$master isBlock] } {
+    incr macros
+  } elseif { [$master getType] eq "CORE" && ![string match -nocase "*DECAP*" [$master getName]] } {
+    incr cells
+  }
+}
+note $summary "cells $cells"
+note $summary "macros $macros"
+
+# Count the router's DRC violations, and fail on a line that is not understood
+set handle [open $reports/5_route_drc.rpt r]
+set violations 0
+set unparsed 0
+while { [gets $handle line] >= 0 } {
+  if { [regexp {^\s*violation type:} $line] } {
+    incr violations
+  } elseif { ![regexp {^\s*(srcs:|bbox|layer|\s*$)} $line] } {
+    incr unparsed
+  }
+}
+close $handle
+note $summary "drc_violations $violations"
+if { $violations > 0 } {
+  fail "$violations router DRC violations"
+}
+if { $unparsed > 0 } {
+  fail "$unparsed lines of 5_route_drc.rpt not understood"
+}
+
+# Count the signal nets left without a complete route
+set unrouted 0
+foreach net [[ord::get_db_block] getNets] {
+  if { [$net isSpecial] || [lsearch {POWER GROUND} [$net getSigType]] >= 0 } {
+    continue
+  }
+  set pins [expr { [llength [$net getITerms]] + [llength [$net getBTerms]] }]
+  if { $pins > 1 && [$net getWire] eq "NULL" } {
+    incr unrouted
+  }
+}
+note $summary "unrouted_nets $unrouted"
+if { $unrouted > 0 } {
+  fail "$unrouted signal nets unrouted"
+}
+if { ![design_is_routed] } {
+  fail "the router reports unrouted nets"
+}
+
+# Fail on a clock, port delay or loop missing from the constraints
+if { ![check_setup -verbose -no_clock -unconstrained_endpoints -loops \
+  -no_input_delay -no_output_delay -multiple_clock] } {
+  fail "check_setup found unclocked, unconstrained or looping logic"
+}
+
+# Report worst setup and hold slack per corner, which must be present and not negative
+foreach corner $::env(CORNERS) {
+  foreach {check min_max} {setup -max hold -min} {
+    set worst [sta::worst_slack -scene $corner $min_max]
+    if { $worst > 1e29 } {
+      note $summary "${check}_$corner none"
+      fail "no $check paths at $corner"
+      continue
+    }
+    note $summary [format "%s_%s %.1f" $check $corner $worst]
+    if { $worst < 0 } {
+      fail [format "%s slack %.1f ps at %s" $check $worst $corner]
+      report_checks -path_delay [string range $min_max 1 end] -scenes $corner \
+        -fields {fanout capacitance slew} -digits 1 >> $reports/pnr_check_paths.txt
+    }
+  }
+}
+
+if { [llength $failures] > 0 } {
+  note $summary "result FAIL"
+  close $summary
+  exit 1
+}
+note $summary "result PASS"
+close $summary
