@@ -39,7 +39,10 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-export MACRO_PLACE_HALO = 2 2
+# Each replay RAM macro has over 500 pins on one edge. With a 2 um halo the
+# placer set a macro against the core edge and global routing overflowed in
+# the channel beside it, so leave room for the pins to escape.
+export MACRO_PLACE_HALO = 8 8
 export GDS_ALLOW_EMPTY = fake.*
 export ADDER_MAP_FILE :=
 
