@@ -43,7 +43,7 @@ proc slack_text { value } {
 }
 
 # Report worst slack and total negative slack per corner
-puts $summary "Worst slack per corner (ps, measured by make synth)"
+puts $summary "Worst slack per corner (ps)"
 puts $summary [format "%-8s %-6s %14s %14s" corner check "worst slack" "total negative"]
 foreach corner $corners {
   foreach {check min_max} {setup -max hold -min} {
