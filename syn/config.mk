@@ -1,8 +1,9 @@
 # OpenROAD flow configuration for mh_d2d on ASAP7
 
 export PLATFORM = asap7
-export DESIGN_NAME = mh_d2d
-export DESIGN_NICKNAME = mh_d2d
+# The block, or one unit of it laid out alone
+export DESIGN_NAME ?= mh_d2d
+export DESIGN_NICKNAME = $(DESIGN_NAME)
 
 export PROJECT_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
@@ -14,6 +15,20 @@ export SDC_FILE = $(PROJECT_DIR)/syn/constraints.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 
+# Unit parameters as the block sets them. A crossing carries one 267-bit
+# mh_tx_slot_t or mh_rx_slot_t, and KIND 0 is the message channel, 1 the stream.
+# RXBUF_BEATS reduces the receive buffer of a unit run below the block's 128.
+KIND ?= 0
+ifeq ($(DESIGN_NAME),mh_xing)
+export VERILOG_TOP_PARAMS = WIDTH 267
+endif
+ifeq ($(DESIGN_NAME),mh_chan)
+export VERILOG_TOP_PARAMS = KIND $(KIND)
+endif
+ifeq ($(DESIGN_NAME)$(if $(RXBUF_BEATS),x),mh_unpack_rxbufx)
+export VERILOG_TOP_PARAMS = BEATS $(RXBUF_BEATS)
+endif
+
 # Replay buffer macros
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_64x256.lef
 export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_64x256.lib
@@ -24,7 +39,10 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-export MACRO_PLACE_HALO = 2 2
+# Each replay RAM macro has over 500 pins on one edge. With a 2 um halo the
+# placer set a macro against the core edge and global routing overflowed in
+# the channel beside it, so leave room for the pins to escape.
+export MACRO_PLACE_HALO = 8 8
 export GDS_ALLOW_EMPTY = fake.*
 export ADDER_MAP_FILE :=
 

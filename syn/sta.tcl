@@ -1,4 +1,4 @@
-# Static timing of the synthesized mh_d2d
+# Static timing of the synthesized block or unit
 
 source $::env(SCRIPTS_DIR)/util.tcl
 
@@ -43,7 +43,7 @@ proc slack_text { value } {
 }
 
 # Report worst slack and total negative slack per corner
-puts $summary "Worst slack per corner (ps, measured by make synth)"
+puts $summary "Worst slack per corner (ps)"
 puts $summary [format "%-8s %-6s %14s %14s" corner check "worst slack" "total negative"]
 foreach corner $corners {
   foreach {check min_max} {setup -max hold -min} {
@@ -56,6 +56,9 @@ puts $summary ""
 
 # Report worst setup slack for each clock pair at the slow corner, with and without ports
 proc pair_slack { from to } {
+  if { [llength $from] == 0 || [llength $to] == 0 } {
+    return "no paths"
+  }
   set ends [find_timing_paths -from $from -to $to -path_delay max -scenes $::slow \
     -group_path_count 1 -endpoint_path_count 1]
   if { [llength $ends] == 0 } {
@@ -73,6 +76,9 @@ foreach {launch capture} {
   fab_clk fab_clk
   apb_clk apb_clk
 } {
+  if { [llength [get_clocks -quiet $launch]] == 0 || [llength [get_clocks -quiet $capture]] == 0 } {
+    continue
+  }
   set all [pair_slack [get_clocks $launch] [get_clocks $capture]]
   set internal [pair_slack [all_registers -clock_pins -clock $launch] \
     [all_registers -data_pins -clock $capture]]
