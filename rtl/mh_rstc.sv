@@ -81,9 +81,13 @@ module mh_rstc
 
   // Next state as plain gates, so that known terms settle it from an unknown
   // state. A request forces the stop bit and the wait forces the reset bit.
+  // The last term of the reset bit repeats what the first gives in every
+  // reachable state. It is kept apart because synthesis rewrites the first
+  // into a form that stays unknown while the state is unknown.
   assign leave = state_r[1] && count_done && i_rst_n;
   assign stop_bit_nxt = !i_rst_n || ((state_r[0] || state_r[1]) && !leave);
-  assign reset_bit_nxt = !leave && (state_r[1] || (state_r[0] && fab_stopped));
+  assign reset_bit_nxt = (!leave && (state_r[1] || (state_r[0] && fab_stopped))) ||
+      (!i_rst_n && wait_done);
 
   always_ff @(posedge i_clk) begin
     state_r <= rstc_state_e'({reset_bit_nxt, stop_bit_nxt});
