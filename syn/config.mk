@@ -47,4 +47,10 @@ export GDS_ALLOW_EMPTY = fake.*
 export ADDER_MAP_FILE :=
 
 export CORE_UTILIZATION = 40
+
+# These units have more ports than their logic needs die edge for, so a run of
+# one of them alone spreads out until its pins fit on the edge
+ifneq ($(filter $(DESIGN_NAME),mh_lctl mh_probe),)
+export CORE_UTILIZATION = 2
+endif
 export PLACE_DENSITY = 0.55
