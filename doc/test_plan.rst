@@ -199,7 +199,7 @@ Bring-up and retrain
      - ``c_bringup_replay``
    * - INIT with cleaned = 0 while active starts a retrain, after a PHY that
        holds its words across a link drop
-     - ``top_held_words_drop`` (known issue)
+     - ``top_held_words_drop``, ``top_init_restart_d32``
      - ``c_init_restart``
    * - Software retrain
      - ``top_sw_retrain_7_8``
@@ -709,7 +709,6 @@ The bench also expects the fabric ready and valid outputs low at every edge
 that samples the fabric reset low, and PREADY and PSLVERR low at every edge
 that samples the APB reset low. It prints the first 40 unknown samples with
 their edge, and for each output the edges it checked and the first and last
-edge at which it was unknown. Note that the rule for the link outputs is
-stricter than the power-up clause of the Resets section of the interface
-specification, which lets them stay unknown until the first link reset has
-taken effect.
+edge at which it was unknown. The rule for the link outputs is the one of the
+Resets section of the interface specification: quiet from the first edge that
+samples the link reset low.

@@ -7,6 +7,10 @@ replay and per-channel credits. Each die runs its fabric clock at its own ratio
 p/q of the 320 MHz link clock (1/4 to 1, q up to 32), and data crosses between
 the clocks through scheduled lockstep crossings with no asynchronous FIFO.
 
+The RTL is feature-complete for release 1.0, and the known-issues list at the
+end holds no data corruption and no hang. Release sign-off is not complete,
+because `make pnr` has not yet laid out every unit.
+
 ```
  fabric clock (p/q)                  link clock (320 MHz)                          PHY
  msg port  --> mh_chan --> tx mh_xing --\
@@ -21,22 +25,21 @@ the clocks through scheduled lockstep crossings with no asynchronous FIFO.
 
 ## Features
 
-- 512-bit flits: a 32-bit header, seven 64-bit payload beats and zlib's CRC-32.
-- Message port of one to four 64-bit beats and an AXI4-Stream port with TKEEP
-  in 8-byte granules, TLAST and null transfers.
-- Beat-granular weighted round robin between the channels, with a low-latency
-  message class that passes queued stream traffic.
-- Go-back-N replay from a 64-flit buffer, NAK once per error episode, replay
-  timeout and replay limit, piggybacked acknowledgement.
-- Message credits per channel, returned in flit headers.
-- Bring-up with a fresh/cleaned INIT exchange, retrain on link drop, protocol
-  error, replay limit, INIT timeout or software request.
-- Run-time ratio change per die with drain, load at a hyperperiod boundary and
-  restart. Sync errors stop the crossings at once and relock.
-- Each clock domain can be reset alone. A link reset of any length is latched
-  and applied once the fabric ports are closed.
-- APB4 registers with status, error and event counters, an interrupt and a
-  latency probe, and a C register header in `sw/mh_d2d_regs.h`.
+| Feature | State |
+|---|---|
+| 512-bit flits of a 32-bit header, seven 64-bit payload beats and zlib's CRC-32 | built and tested |
+| Message port of one to four 64-bit beats | built and tested |
+| AXI4-Stream port with TKEEP in 8-byte granules, TLAST and null transfers | built and tested |
+| Beat-granular weighted round robin, low-latency message class | built and tested |
+| Go-back-N replay from a 64-flit buffer, one NAK per error episode, replay timeout and replay limit, piggybacked acknowledgement | built and tested |
+| Message credits per channel, returned in flit headers | built and tested |
+| Bring-up with a fresh and cleaned INIT exchange and a quiet window against stale words, retrain on link drop, protocol error, replay limit, INIT timeout or software request | built and tested |
+| Run-time ratio change per die with drain, load at a hyperperiod boundary and restart | built and tested |
+| Sync error detection with stop and relock | built and tested |
+| Reset of each clock domain alone, with link-domain outputs quiet from the first reset edge | built and tested |
+| APB4 registers, status, error and event counters, interrupt | built and tested |
+| Latency probe | built and tested |
+| C register header `sw/mh_d2d_regs.h` | written, used by the testbench |
 
 The interface is specified in `doc/interface.rst`. The design review of the
 plan is kept in `doc/design_review.rst`, and the test plan in
@@ -48,12 +51,13 @@ plan is kept in `doc/design_review.rst`, and the test plan in
 |---|---|
 | `rtl/` | the RTL, one module per file, and `mh_d2d.f` |
 | `dv/tb/`, `dv/model/` | the two-die C++ Verilator testbench and the transaction-level model |
-| `dv/tests/` | test list, known issues and top-level test cases |
+| `dv/tests/` | test list, known issues, top-level test cases and the random soak driver |
 | `dv/unit/` | unit testbenches of the sequencer with the crossing, the retry unit, the packer and the register crossing |
 | `dv/protocol/` | rumur models of the link protocol |
 | `dv/coverage/`, `dv/mutants/` | coverage flow and cover points, mutant table and runner |
-| `formal/` | SymbiYosys proofs |
-| `syn/` | elaboration checks, synthesis configuration, constraints and timing script |
+| `dv/gate/` | netlist checks and the simulation model of the replay-buffer macro |
+| `formal/` | SymbiYosys proofs and their known issues |
+| `syn/` | elaboration checks, synthesis and layout configuration, constraints, timing and report checks |
 | `sw/` | the C register header |
 | `doc/` | specification, design review and test plan |
 
@@ -76,25 +80,29 @@ make lint elab test formal coverage mutants
 | `make coverage` | line, branch and cover-point coverage over the test list |
 | `make mutants` | the 30 drawn RTL faults, each on a copy against its named test |
 | `make latency` | the worst uncontended latency for every tested ratio pair |
-| `make synth` | synthesis for ASAP7 with the OpenROAD flow and static timing at both corners (outside CI) |
 | `make model` | the rumur protocol and register-crossing models (outside CI) |
-| `make gate` | the two-die testbench on the synthesized netlist, and reset from X on it in Icarus (outside CI) |
+| `make synth` | synthesis of the whole block for ASAP7 with the OpenROAD flow, and static timing at both corners (outside CI) |
+| `make pnr` | layout of the block unit by unit with the OpenROAD flow, each run checked from its reports (outside CI) |
+| `make gate` | the two-die testbench on the synthesized netlist in Verilator, and reset from X on it in Icarus (outside CI) |
 
 Each test writes its log to `build/logs/`. A test named in
-`dv/tests/known_issues` still runs, but its failure does not fail the run.
+`dv/tests/known_issues`, or a proof task named in `formal/known_issues`, still
+runs, but its failure does not fail the run. `dv/tests/soak.py` runs random
+cases over ratios, delays, corruption, traffic, ratio changes and resets, and
+is not part of `make test`.
 
 ## Measured results
 
 | Target | Requirement | Measured | Make target, case |
 |---|---|---|---|
-| Uncontended latency, PHY delay excluded, 36 ratio pairs of 1/1, 7/8, 1/4, 31/32, 8/31 and 1/2 | at most 8T plus 2 fabric cycles, both readings | every pair below 8T + T_fabB; worst 11.18 T at 7/8 to 8/31 (bound 11.875 T) | `make latency` |
+| Uncontended latency, PHY delay excluded, 36 ratio pairs of 1/1, 7/8, 1/4, 31/32, 8/31 and 1/2 | at most 8T plus 2 fabric cycles, both readings | every pair below 8T + T_fabB; worst 11.173 T at 31/32 to 8/31 (bound 11.875 T) | `make latency` |
 | Repeated uncontended messages at one ratio pair and sync phase | identical latency | identical | `make test`, `top_latency_*` |
 | Payload beats carrying data, 7/8, both channels saturated, PHY delay 8 | at least 97% over 20,000 flits | 100.00% over 22,000 flits per direction | `make test`, `top_throughput_7_8_d8` |
-| The same at PHY delay 12 | at least 97% | 100.00% | `make test`, `top_throughput_7_8_d12` |
-| Goodput with 1 flit in 1,000 corrupted, 7/8 | at least 90% of error-free | 96.9% | `make test`, `top_recovery_7_8` |
+| The same at PHY delay 12 | at least 97% | 100.00% over 22,000 flits per direction | `make test`, `top_throughput_7_8_d12` |
+| Goodput with 1 flit in 1,000 corrupted in both directions, 7/8, PHY delay 8 | at least 90% of error-free, nothing lost | 95.2% of the error-free 7.0 beats per link cycle, nothing lost, duplicated or reordered | `make test`, `top_recovery_7_8` |
 | Longest channel stall, 20 ratio changes under full traffic | at most 96 link cycles | 39.9 link cycles | `make test`, `top_ratio_change_20` |
 | Probe sum against the true latency, every ratio | within one link cycle | within 0.060 link cycles | `make test`, `unit_regs` |
-| Probe sum at 1/1, 7/8 and 8/31, top level | within one link cycle | within 0.060 link cycles | `make test`, `top_probe_1to1`, `top_probe_7_8`, `top_probe_8_31` |
+| Probe sum at 1/1, 7/8 and 8/31, top level | within one link cycle | within 0.040 link cycles | `make test`, `top_probe_1to1`, `top_probe_7_8`, `top_probe_8_31` |
 
 The throughput figure is the share of payload slots that carry message data,
 measured on the wire after zlib's CRC check of every word.
@@ -102,67 +110,168 @@ measured on the wire after zlib's CRC check of every word.
 ## Verification
 
 The transaction-level model in `dv/model/` was written from the specification
-without the RTL. It predicts every delivered message per channel and the
-latency bounds, and it checks every word on the wire with zlib's crc32. Every
-test starts from random initial state with assertions on.
+without the RTL. It predicts every delivered message per channel, the losses
+that each reset may cause and the latency bounds, and it checks every word on
+the wire with zlib's crc32. Every test starts from random initial state with
+assertions on, including the block invariants at the end of `mh_d2d`
+(remote and local credits never exceed the buffers they protect, and every
+crossing read finds the slot written for its index).
 
-`make formal` runs bounded proofs: the sequencer with the reset controller at
-10 ratios (depth 80 link cycles, 200 at 8/31 and 31/32) and the crossings with
-the sequencer on two ratioed clocks at 1/1, 1/2, 2/3, 3/4, 1/4 and 3/5 (depth
-40 to 100 link cycles, with up to three resets, dropped sync pulses or ratio
-switches). The proofs do not cover a switch to a different ratio, wrong-phase
-sync pulses, or q above 5 in the crossing proof. The unit testbench
-`unit_rseq_xing` simulates all 245 valid ratios.
+`make test` runs 6 unit tests and 103 top-level cases. They cover traffic at
+fractional ratio pairs, corruption and replay, NAK and timeout meeting in one
+cycle, sequence wrap, PHY delays from 0 to 32, bring-up with skew, corrupted
+INITs and words held across a link drop, retrain causes, ratio changes with
+replays in flight, sync faults at high and low ratios, each reset alone in
+mid-traffic with full queues and a transfer on every port in the first cycle
+after it, one- and two-cycle link resets, link-domain outputs checked quiet
+from the first reset edge, and the latency probe. A random soak of 614 cases
+(`dv/tests/soak.py`) found four failures. They were traced to the testbench,
+the model and two assertion windows, and each is now a case in the list.
 
-`make coverage` reaches 99.6% of the RTL's lines (1,387 of 1,392) and 99.6%
-of its branches (1,380 of 1,385) over the whole test list, with the assertion
-blocks excluded. Of the 58 cover points of the test plan, 56 are hit by
-passing tests. The other two, `c_nak_with_timeout` and `c_init_restart`, are
-reached only by the failing tests listed below, whose data stays out of the
-merge. `make mutants` applies 30 deliberate one-line faults drawn from the RTL
-to copies: 27 are killed by their tests, one survivor is proved equivalent by
-a miter proof (`dv/mutants/proofs/prove_m16.sh`), and two are waived with the
-reasons given in `dv/mutants/table.tsv`.
+`make formal` runs bounded proofs. The sequencer with the reset controller is
+proved at 10 ratios (depth 80 link cycles, 200 at 8/31 and 31/32). The
+crossings are proved with the sequencer, the ratio-change drain and a clock
+generator model that follows `o_ratio_load`, at 1/1, 1/2, 2/3, 3/4, 1/4, 3/5
+and 7/8 and through ratio changes between 2/3 and 3/4 and between 1/2 and 1/1
+in both directions, with up to three resets, missing or wrong-phase sync
+pulses, or ratio changes per trace. Two tasks aim at a late sync pulse before
+a ratio load and at a link reset between a planned load and its strobe. The
+depth of each task is in the test plan, section Formal proofs.
 
-`make model` checks the replay, acknowledgement, credit and bring-up protocol,
-its transmit-receive pipeline and the register crossing handshake in rumur.
-What the models found and what they leave out is in `doc/interface.rst`,
-section Model-checked rules.
+`make coverage` reaches 99.8% of the RTL's lines (1,408 of 1,411) and 99.7%
+of its branches (1,463 of 1,467) over the whole test list, with the assertion
+blocks excluded, and every one of the 58 cover points of the test plan. `make
+mutants` applies 30 deliberate one-line faults drawn from the RTL to copies:
+27 are killed by their tests, one survivor is proved equivalent by a miter
+proof (`dv/mutants/proofs/prove_m16.sh`), and two are waived with the reasons
+given in `dv/mutants/table.tsv`.
+
+`make model` checks the replay, acknowledgement, credit and bring-up protocol
+with words in flight across restarts and link drops, its transmit-receive
+pipeline, and the register crossing handshake in rumur. Every checker decides
+within five minutes, and two checkers without the bring-up quiet window find
+the stale-word failures that the window prevents. What the models found and
+what they leave out is in `doc/interface.rst`, section Model-checked rules.
 
 ## Synthesis
 
-`make synth` maps the design to ASAP7 with the replay buffer on two
-fakeram7_64x256 macros. On an earlier revision of this RTL (before the reset
-controller and the probe reached their present form) it gave 203,652 cells
-with 32,554 flip-flops, a worst setup slack of +461 ps at the slow corner at
-320 MHz, and 456 hold violations of at most 1.9 ps at the fast corner on the
-replay-RAM data pins, which is before clock-tree synthesis and hold repair.
-These are pre-placement figures without wire delay. No layout has been run.
+`make synth` maps the whole block to ASAP7, with the replay buffer on two
+fakeram7_64x256 macros, and times the netlist at both corners before
+placement, so without wire delay and with ideal clocks. The figures below come
+from revision 39d4f1f.
 
-`make gate` checks the synthesized netlist with the platform's cell models
-(see the test plan, section Netlist checks). On the netlist of the present RTL
-(203,759 cells), the two-die testbench passed `gate_1to1` in Verilator: 3,012
-messages over 2,100 link cycles at 1/1, each checked against the model, in
-258 s. Building it took about 18 minutes of Verilator at 4.7 GB and 13 minutes
-of compiling. The reset check fails in Icarus at 1/1 and at 1/4. From X, the
-reset controller's internal link reset never becomes known, because
-`mh_rstc` enters its reset state only once `i_stopped` is high, and
-`i_stopped` comes from `mh_rseq` registers that only that internal reset
-clears. The link-domain outputs therefore stay unknown through and after the
-reset, and the fabric and APB outputs turn unknown a few cycles after their
-resets end. The two-state RTL simulation cannot show this, because every
-register starts at 0 or 1 there.
+| Figure (`make synth`) | Value |
+|---|---|
+| Cells / flip-flops / macros | 204,621 / 32,631 / 2 fakeram7_64x256 |
+| Worst setup slack, WC / BC | +457.5 ps / +543.2 ps |
+| Worst hold slack, WC / BC | +47.9 ps / -1.9 ps (total -643.5 ps) |
+| Worst register-to-register setup slack at WC, link / fabric / link to fabric / fabric to link | +1,540.3 / +2,304.7 / +2,228.3 / +2,296.1 ps |
+
+The worst setup path runs from `i_fab_rst_n` to `o_msg_rx_valid` and
+`o_axis_rx_tvalid`, a port-to-port path through the gate that closes the
+fabric ports in reset, with 20% of the period left to it by the port delays.
+The hold misses at BC all end on replay-RAM data pins (`wd_in`, hold 50 ps),
+before clock-tree synthesis and hold repair.
+
+`make synth-units` synthesizes each unit alone with the same script,
+configuration and constraints, and a unit with parameters takes the values
+that the block gives it. The table comes from revision b921e63, before the
+changes of the reset controller, the bring-up quiet window and the removal of
+unused queue fields, so it is within a few hundred cells of the present RTL.
+
+| Unit (`make synth-units`) | In the block | Cells | Flip-flops |
+|---|---|---|---|
+| mh_unpack | 1 | 102,684 | 16,857 |
+| mh_unpack_rxbuf | 2 in mh_unpack | 51,736 | 8,484 |
+| mh_pack | 1 | 41,139 | 5,140 |
+| mh_pack_txq | 2 in mh_pack | 18,451 | 2,358 |
+| mh_pack_arb | 1 in mh_pack | 1,607 | 115 |
+| mh_xing (267-bit slots) | 4 | 5,300 | 1,084 |
+| mh_chan, message / stream | 1 each | 10,497 / 10,675 | 2,102 / 2,104 |
+| mh_retry | 1 | 10,325 | 585 |
+| mh_crc32 | 2 in mh_retry | 3,494 | 0 |
+| mh_regs | 1 | 6,477 | 752 |
+| mh_probe | 1 | 1,595 | 162 |
+| mh_rseq | 1 | 971 | 121 |
+| mh_lctl | 1 | 712 | 548 |
+| mh_rstc | 1 | 18 | 4 |
+
+The buffers cost 90% of the cells and 93% of the flip-flops. The two receive
+buffers take 103,472 cells and 16,968 flip-flops, about six cells per stored
+bit, because every bank is eight-way written and read through a 16-row
+multiplexer. The two transmit queues take 36,902 cells, the four crossings
+21,200, and the two channels with their fabric-side receive buffers 21,172.
+The replay buffer sits in the macros. Removing fields that one channel never
+uses and counters wider than their range saved 372 flip-flops in the RTL, but
+the flow had already removed most of them, so its count did not fall (32,627 flip-flops at b921e63).
+
+## Layout
+
+`make pnr` lays the block out unit by unit with the stock OpenROAD flow and
+the same `syn/config.mk` and `syn/constraints.sdc` as `make synth`, because
+the block is past the flow's limit of 40,000 cells for one run.
+`syn/pnr_check.tcl` fails a run on an unrouted net, a router DRC violation,
+negative setup or hold slack at WC or BC, a clock or port delay missing from
+the constraints, or a missing report. Both clocks are constrained at 3,125 ps,
+and every port has its own minimum and maximum delay, with 30% of the period
+given to the unit on the far side. mh_pack and mh_unpack are past the limit,
+so their sub-units are run instead, the receive buffer at 64 beats, half its
+depth in the block.
+
+| Run (`make pnr`) | Cells | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | DRC | Unrouted | Result |
+|---|---|---|---|---|---|---|---|---|
+| mh_xing | 5,300 | +501.6 | +43.0 | +884.8 | +16.9 | 0 | 0 | pass |
+| mh_pack_arb | 1,607 | +47.2 | +42.3 | +700.4 | +20.1 | 0 | 0 | pass |
+| mh_retry | 10,325 | +230.7 | +13.0 | +785.4 | -6.8 | 0 | 0 | fails BC hold |
+| mh_rseq | 966 | +1,376.3 | +15.4 | +1,814.9 | +9.1 | 0 | 0 | pass |
+| mh_rstc | 274 | +1,105.7 | +23.5 | +1,188.3 | +12.4 | 0 | 0 | pass |
+
+The first three runs come from the RTL of revision b921e63 and the last two
+from revision a4c1a33. mh_retry misses hold at BC by 6.8 ps after two
+attempts (the first stopped on routing congestion beside a macro, fixed with
+a wider halo). The path runs from input `i_body[325]` straight to a replay-RAM
+`wd_in` pin with no logic between, and the flow repairs hold after global
+routing but not after detailed routing. In the block, mh_pack's
+clock-to-output delay would be in front of that pin, but no run shows it.
+mh_pack_txq, mh_unpack_rxbuf at 64 beats, both mh_chan runs, mh_lctl, mh_regs
+and mh_probe have no layout result yet. The first mh_lctl and mh_probe runs
+stopped in pin placement because their ports did not fit on the die edge,
+and `syn/config.mk` now spreads those two units.
+
+The mh_xing run has both clocks at the same period with aligned edges, the
+1/1 case and the tightest, and times the fabric-to-link path from a slot
+register to the read data. The receive crossing mirrors it. The runs leave out
+whole paths between units, which are timed only before placement by `make
+synth`, skew between the units' clock trees, mh_pack's flit assembly and
+mh_unpack's logic outside its buffers, the receive buffer's rows past 64 beats,
+and the block's own port-to-port paths.
+
+## Netlist checks
+
+`make gate` runs the two-die testbench on the synthesized netlist in
+Verilator with the platform's cell models, and the reset of the netlist from
+X in Icarus at 1/1 and 1/4 (the test plan, section Netlist checks, gives the
+rules). On the netlist of revision 39d4f1f, the reset
+from X passes at 1/1 and at 1/4: every control output is known from the first
+edge of its domain that samples its reset low, and the ID read after release
+returns 0x4D480100 without PSLVERR. The two-die testbench passed `gate_1to1`
+(3,012 messages over 2,100 link cycles at 1/1, each checked against the model)
+on the netlist of revision b921e63. It has not been run on the netlist of the
+present RTL. Its build takes about 18 minutes of Verilator at 4.7 GB and 13
+minutes of compiling.
+
 
 ## Known issues
 
 | Item | Reason |
 |---|---|
+| Layout not complete | `make pnr` has results for five of twelve runs (see Layout). mh_retry misses hold at BC by 6.8 ps on an input-to-macro path after two attempts, and seven runs have no result. |
+| Hold at BC before placement | `make synth` reports -1.9 ps of hold slack at BC on replay-RAM data pins, before clock-tree synthesis and hold repair. |
+| Synthesis figures per unit | The per-unit table comes from revision b921e63, not the present RTL. |
+| Two-die netlist test | `make gate`'s two-die testbench passed on the netlist of revision b921e63 and has not been run on the present one. |
 | Recovery stalls | A flit whose NAK is corrupted too waits for the replay timeout, which stalled the ports of die B for up to 281 link cycles in `top_ratio_change_replay_s2050` (`make test`). No figure of the specification bounds such a stall. The ratio-change tests report it apart from the change's own stall, as the Ratio change section of the specification describes. |
-| `top_reset_link_split_1_4` fails | After a link reset of die A at 1/4, die B does not count the unfinished message head it held as lost. |
-| `top_ratio_change_replay_s2050` fails | The message port stalls 266 link cycles after a ratio change with 1/100 corruption. The stall starts over 300 link cycles after the change and may come from a lost NAK waiting for the 256-cycle replay timeout rather than from the change; this has not been separated. |
-| Register-crossing model undecided | `make model` does not decide the register crossing handshake at its six flush steps within five minutes, so that check fails. At four steps it finds the known failure. |
-| `make gate` reset from X fails | From X, the netlist's internal link reset never becomes known, so the control outputs are unknown after reset at 1/1 and 1/4 (see Synthesis). |
-| Power-up outputs | Until the first link reset has taken effect (at most floor(2q/p) + 4 link cycles), the link-domain outputs other than `o_ratio_load` come from unreset logic. |
-| `unit_retry_nak_timeout` and `top_nak_timeout_7_8` fail | A NAK that arrives in the cycle in which the replay timeout expires starts one replay from the NAK's ack + 1, as specified, but the retry unit also raises its timeout event, so TIMEOUT counts a replay that the specification counts as a NAK replay only. |
-| Layout | `make pnr` is not written, and the design (about 204,000 cells) is past the flow's 40,000-cell limit for one run. |
-| Synthesis figures | The figures above come from an earlier revision of the RTL. |
+| Low-latency class checks | The latency checks cannot tell whether the low-latency pass works at 1/1, where losing it costs one link cycle inside the bound. A low-latency message queued behind earlier messages of its channel is reported but not held to the bound. |
+| Crossing cover task at 1/4 | `mh_xing/r1_4_cover` does not reach `c_sync_restart` and `c_fab_reset_read` within depth 60 (nor 100), and is listed in `formal/known_issues`. The 1/1, 3/4 and 7/8 cover tasks reach both. |
+| `make formal` time | The crossing proof takes about 11 minutes at four jobs, most of it in the race task at 1/2 and 1/1 (depth 40). |
+| Bring-up assumptions | The quiet window assumes in-order delivery, a PHY delay of at most 32 link cycles, and held words delivered within that delay after link-up (the specification, section Bring-up). Each bring-up takes 128 link cycles longer. |
+| Soak | The soak driver steers clear of three bench limits (back-to-back NAK replays during a ratio change at high corruption rates, split-message resets at most ratio pairs, and `reset_full` link resets of one to three cycles), which are therefore not soaked. |
