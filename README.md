@@ -225,16 +225,17 @@ depth in the block.
 | mh_retry | 10,325 | +230.7 | +13.0 | +785.4 | -6.8 | 0 | 0 | fails BC hold |
 | mh_rseq | 966 | +1,376.3 | +15.4 | +1,814.9 | +9.1 | 0 | 0 | pass |
 | mh_rstc | 274 | +1,105.7 | +23.5 | +1,188.3 | +12.4 | 0 | 0 | pass |
+| mh_regs | 6,232 | +1,450.0 | +12.9 | +1,852.5 | +6.4 | 0 | 0 | pass |
 
-The first three runs come from the RTL of revision b921e63 and the last two
+The first three runs come from the RTL of revision b921e63 and the last three
 from revision a4c1a33. mh_retry misses hold at BC by 6.8 ps after two
 attempts (the first stopped on routing congestion beside a macro, fixed with
 a wider halo). The path runs from input `i_body[325]` straight to a replay-RAM
 `wd_in` pin with no logic between, and the flow repairs hold after global
 routing but not after detailed routing. In the block, mh_pack's
 clock-to-output delay would be in front of that pin, but no run shows it.
-mh_pack_txq, mh_unpack_rxbuf at 64 beats, both mh_chan runs, mh_lctl, mh_regs
-and mh_probe have no layout result yet. The first mh_lctl and mh_probe runs
+mh_pack_txq, mh_unpack_rxbuf at 64 beats, both mh_chan runs, mh_lctl and
+mh_probe have no layout result yet. The first mh_lctl and mh_probe runs
 stopped in pin placement because their ports did not fit on the die edge,
 and `syn/config.mk` now spreads those two units.
 
@@ -265,7 +266,7 @@ minutes of compiling.
 
 | Item | Reason |
 |---|---|
-| Layout not complete | `make pnr` has results for five of twelve runs (see Layout). mh_retry misses hold at BC by 6.8 ps on an input-to-macro path after two attempts, and seven runs have no result. |
+| Layout not complete | `make pnr` has results for six of twelve runs (see Layout). mh_retry misses hold at BC by 6.8 ps on an input-to-macro path after two attempts, and six runs have no result. |
 | Hold at BC before placement | `make synth` reports -1.9 ps of hold slack at BC on replay-RAM data pins, before clock-tree synthesis and hold repair. |
 | Synthesis figures per unit | The per-unit table comes from revision b921e63, not the present RTL. |
 | Two-die netlist test | `make gate`'s two-die testbench passed on the netlist of revision b921e63 and has not been run on the present one. |
