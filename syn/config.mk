@@ -46,6 +46,11 @@ export MACRO_PLACE_HALO = 8 8
 export GDS_ALLOW_EMPTY = fake.*
 export ADDER_MAP_FILE :=
 
+# The flow repairs hold after global routing but not after detailed routing,
+# which moved one replay-RAM data pin of mh_retry 6.8 ps below zero at BC, so
+# repair to a margin that the detailed route cannot use up
+export HOLD_SLACK_MARGIN = 20
+
 export CORE_UTILIZATION = 40
 
 # These units have more ports than their logic needs die edge for, so a run of
