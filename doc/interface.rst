@@ -61,142 +61,300 @@ Ports
 -----
 
 All resets are synchronous and active low. A port is sampled and driven on the
-rising edge of the clock of its domain.
+rising edge of the clock of its domain. The Reset column gives the value of an
+output while its domain is in reset, with the timing set out in Resets.
 
 .. list-table::
    :header-rows: 1
-   :widths: 24 6 8 10 52
+   :widths: 22 6 7 9 12 44
 
    * - Port
      - Dir
      - Width
      - Domain
+     - Reset
      - Meaning
    * - ``i_lnk_clk``
      - in
      - 1
      - link
+     - n/a
      - Link clock, 320 MHz
    * - ``i_lnk_rst_n``
      - in
      - 1
      - link
+     - n/a
      - Link-domain reset
    * - ``i_fab_clk``
      - in
      - 1
      - fabric
+     - n/a
      - Fabric clock, p/q of the link clock
    * - ``i_fab_rst_n``
      - in
      - 1
      - fabric
+     - n/a
      - Fabric-domain reset
    * - ``i_apb_clk``
      - in
      - 1
      - APB
+     - n/a
      - APB clock
    * - ``i_apb_rst_n``
      - in
      - 1
      - APB
+     - n/a
      - APB-domain reset
    * - ``i_lnk_sync``
      - in
      - 1
      - link
+     - n/a
      - PLL sync, high during the first link cycle of every hyperperiod
-   * - ``o_ratio_p``, ``o_ratio_q``
+   * - ``o_ratio_p``
      - out
-     - 6, 6
+     - 6
      - link
-     - Ratio requested from the clock generator, valid with ``o_ratio_load``
+     - 0
+     - Numerator p of the ratio requested from the clock generator, valid with ``o_ratio_load``
+   * - ``o_ratio_q``
+     - out
+     - 6
+     - link
+     - 0
+     - Denominator q of the ratio requested from the clock generator, valid with ``o_ratio_load``
    * - ``o_ratio_load``
      - out
      - 1
      - link
+     - 0
      - High in the last link cycle of a hyperperiod to load the new ratio
-   * - ``i_ratio_p``, ``i_ratio_q``
+   * - ``i_ratio_p``
      - in
-     - 6, 6
+     - 6
      - link
-     - Ratio that the clock generator is running
-   * - ``i_msg_tx_valid``, ``o_msg_tx_ready``
-     - in, out
-     - 1, 1
+     - n/a
+     - Numerator p of the ratio that the clock generator is running
+   * - ``i_ratio_q``
+     - in
+     - 6
+     - link
+     - n/a
+     - Denominator q of the ratio that the clock generator is running
+   * - ``i_msg_tx_valid``
+     - in
+     - 1
      - fabric
-     - Message transmit handshake
+     - n/a
+     - Message transmit valid
+   * - ``o_msg_tx_ready``
+     - out
+     - 1
+     - fabric
+     - 0
+     - Message transmit ready
    * - ``i_msg_tx_data``
      - in
      - 256
      - fabric
+     - n/a
      - Message beats, beat 0 in bits [63:0]
    * - ``i_msg_tx_len``
      - in
      - 2
      - fabric
+     - n/a
      - Message length in beats minus one
-   * - ``o_msg_rx_valid``, ``i_msg_rx_ready``
-     - out, in
-     - 1, 1
-     - fabric
-     - Message receive handshake
-   * - ``o_msg_rx_data``, ``o_msg_rx_len``
+   * - ``o_msg_rx_valid``
      - out
-     - 256, 2
+     - 1
      - fabric
-     - Received message and its length in beats minus one
-   * - ``i_axis_tx_tvalid``, ``o_axis_tx_tready``
-     - in, out
-     - 1, 1
-     - fabric
-     - AXI4-Stream transmit handshake
-   * - ``i_axis_tx_tdata``, ``i_axis_tx_tkeep``, ``i_axis_tx_tlast``
+     - 0
+     - Message receive valid
+   * - ``i_msg_rx_ready``
      - in
-     - 256, 4, 1
+     - 1
      - fabric
-     - Transmit data, one TKEEP bit per 8-byte granule, TLAST
-   * - ``o_axis_rx_tvalid``, ``i_axis_rx_tready``
-     - out, in
-     - 1, 1
-     - fabric
-     - AXI4-Stream receive handshake
-   * - ``o_axis_rx_tdata``, ``o_axis_rx_tkeep``, ``o_axis_rx_tlast``
+     - n/a
+     - Message receive ready
+   * - ``o_msg_rx_data``
      - out
-     - 256, 4, 1
+     - 256
      - fabric
-     - Received data, TKEEP per granule, TLAST
-   * - ``o_phy_tx_data``, ``o_phy_tx_valid``
+     - not specified
+     - Received message beats, beat 0 in bits [63:0]
+   * - ``o_msg_rx_len``
      - out
-     - 512, 1
-     - link
-     - Transmit word and its valid. The word is zero while the valid is low.
-   * - ``i_phy_rx_data``, ``i_phy_rx_valid``
+     - 2
+     - fabric
+     - not specified
+     - Received message length in beats minus one
+   * - ``i_axis_tx_tvalid``
      - in
-     - 512, 1
+     - 1
+     - fabric
+     - n/a
+     - AXI4-Stream transmit TVALID
+   * - ``o_axis_tx_tready``
+     - out
+     - 1
+     - fabric
+     - 0
+     - AXI4-Stream transmit TREADY
+   * - ``i_axis_tx_tdata``
+     - in
+     - 256
+     - fabric
+     - n/a
+     - Transmit TDATA, four 8-byte granules
+   * - ``i_axis_tx_tkeep``
+     - in
+     - 4
+     - fabric
+     - n/a
+     - Transmit TKEEP, one bit per 8-byte granule
+   * - ``i_axis_tx_tlast``
+     - in
+     - 1
+     - fabric
+     - n/a
+     - Transmit TLAST
+   * - ``o_axis_rx_tvalid``
+     - out
+     - 1
+     - fabric
+     - 0
+     - AXI4-Stream receive TVALID
+   * - ``i_axis_rx_tready``
+     - in
+     - 1
+     - fabric
+     - n/a
+     - AXI4-Stream receive TREADY
+   * - ``o_axis_rx_tdata``
+     - out
+     - 256
+     - fabric
+     - not specified
+     - Received TDATA, kept granules packed from granule 0
+   * - ``o_axis_rx_tkeep``
+     - out
+     - 4
+     - fabric
+     - not specified
+     - Received TKEEP, one bit per 8-byte granule
+   * - ``o_axis_rx_tlast``
+     - out
+     - 1
+     - fabric
+     - not specified
+     - Received TLAST
+   * - ``o_phy_tx_data``
+     - out
+     - 512
      - link
-     - Receive word and its valid, registered on entry
+     - 0
+     - Transmit word. The word is zero while ``o_phy_tx_valid`` is low.
+   * - ``o_phy_tx_valid``
+     - out
+     - 1
+     - link
+     - 0
+     - Transmit word valid
+   * - ``i_phy_rx_data``
+     - in
+     - 512
+     - link
+     - n/a
+     - Receive word, registered on entry
+   * - ``i_phy_rx_valid``
+     - in
+     - 1
+     - link
+     - n/a
+     - Receive word valid, registered on entry
    * - ``o_phy_link_en``
      - out
      - 1
      - link
+     - 0
      - Request to bring the PHY link up
    * - ``i_phy_link_up``
      - in
      - 1
      - link
+     - n/a
      - The PHY link is up
-   * - ``i_apb_psel`` ... ``o_apb_pslverr``
-     - 
-     - 
+   * - ``i_apb_psel``
+     - in
+     - 1
      - APB
-     - APB4 slave: PSEL, PENABLE, PWRITE, PADDR[11:0], PWDATA[31:0],
-       PSTRB[3:0], PPROT[2:0], PRDATA[31:0], PREADY, PSLVERR
+     - n/a
+     - APB4 PSEL
+   * - ``i_apb_penable``
+     - in
+     - 1
+     - APB
+     - n/a
+     - APB4 PENABLE
+   * - ``i_apb_pwrite``
+     - in
+     - 1
+     - APB
+     - n/a
+     - APB4 PWRITE
+   * - ``i_apb_paddr``
+     - in
+     - 12
+     - APB
+     - n/a
+     - APB4 PADDR, a byte address
+   * - ``i_apb_pwdata``
+     - in
+     - 32
+     - APB
+     - n/a
+     - APB4 PWDATA
+   * - ``i_apb_pstrb``
+     - in
+     - 4
+     - APB
+     - n/a
+     - APB4 PSTRB, one bit per byte of PWDATA
+   * - ``i_apb_pprot``
+     - in
+     - 3
+     - APB
+     - n/a
+     - APB4 PPROT, ignored
+   * - ``o_apb_prdata``
+     - out
+     - 32
+     - APB
+     - not specified
+     - APB4 PRDATA
+   * - ``o_apb_pready``
+     - out
+     - 1
+     - APB
+     - 0
+     - APB4 PREADY
+   * - ``o_apb_pslverr``
+     - out
+     - 1
+     - APB
+     - 0
+     - APB4 PSLVERR
    * - ``o_irq``
      - out
      - 1
      - link
+     - 0
      - Interrupt, a level
 
 
