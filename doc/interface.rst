@@ -1156,154 +1156,485 @@ The APB4 slave decodes a 4 KB space of 32-bit registers. Only whole words are
 decoded, so PADDR[1:0] is ignored, and PSTRB applies to every writable field.
 PPROT is accepted and ignored. An access to an unmapped word and a write to a
 read-only register end with PSLVERR and change nothing, and so does an access
-that meets a link-domain reset, as described below. The register file sits in the link domain and is
-reached through a request and acknowledge handshake, so PREADY is low for a few
-cycles of both clocks on every access. After either side's reset, the two sides
-run a reset handshake (see Resets) before any access proceeds, and an access
-meanwhile waits with PREADY low. An access ends with PSLVERR once it has seen
-the link domain in reset for 8 APB cycles. An access cut short by an APB reset
-may or may not have been performed.
+that meets a link-domain reset (see Resets). The register file sits in the link
+domain and is reached through a request and acknowledge handshake, so PREADY
+is low for a few cycles of both clocks on every access. After either side's
+reset, the two sides run a reset handshake (see Resets) before any access
+proceeds, and an access meanwhile waits with PREADY low. An access ends with
+PSLVERR once it has seen the link domain in reset for 8 APB cycles. An access
+cut short by an APB reset may or may not have been performed.
+
+The access types are RO (read-only), RW (read and write), W1C (a 1 written to
+a bit clears it, a 0 leaves it) and WO (a 1 written to the bit acts once, and
+the bit reads as 0). A register with a WO field is not read-only. A reset value
+of live means that the field follows the hardware state and has no reset value
+of its own. The counters at 0x100 to 0x134 are 32-bit event counters that
+saturate at 0xFFFFFFFF, and a write loads the counter. The C header
+``sw/mh_d2d_regs.h`` defines every offset and field, and the reset values of
+the configuration registers.
 
 .. list-table::
    :header-rows: 1
-   :widths: 10 18 12 14 46
+   :widths: 8 16 8 13 6 11 38
 
    * - Offset
-     - Name
+     - Register
+     - Bits
+     - Field
      - Access
      - Reset
-     - Fields
+     - Meaning
    * - 0x000
+     - ID
+     - [31:0]
      - ID
      - RO
      - 0x4D480100
      - Identification
    * - 0x004
      - CTRL
+     - [0]
+     - LINK_EN
      - RW
-     - 0x00000031
-     - [0] LINK_EN, [1] RETRAIN (write 1 to request, reads 0), [5:4] CH_EN
-       (message, stream), [8] LL_EN
+     - 1
+     - Link enable (see Bring-up)
+   * -
+     -
+     - [1]
+     - RETRAIN
+     - WO
+     - 0
+     - Write 1 to request a retrain
+   * -
+     -
+     - [5:4]
+     - CH_EN
+     - RW
+     - 0x3
+     - Channel enables, bit 4 for the message channel and bit 5 for the stream channel
+   * -
+     -
+     - [8]
+     - LL_EN
+     - RW
+     - 0
+     - Low-latency class enable
    * - 0x008
      - STATUS
+     - [2:0]
+     - LINK_STATE
      - RO
-     - 
-     - [2:0] LINK_STATE (0 DOWN, 1 WAIT_UP, 2 INIT, 3 CLEANED, 4 ACTIVE,
-       5 RETRAIN), [4] PHY_UP, [5] LOCKED, [6] XING_RUN, [7] RATIO_PEND
+     - live
+     - Link state: 0 DOWN, 1 WAIT_UP, 2 INIT, 3 CLEANED, 4 ACTIVE, 5 RETRAIN
+   * -
+     -
+     - [4]
+     - PHY_UP
+     - RO
+     - live
+     - Level of ``i_phy_link_up``
+   * -
+     -
+     - [5]
+     - LOCKED
+     - RO
+     - 0
+     - The sequencer is locked to the sync pulse
+   * -
+     -
+     - [6]
+     - XING_RUN
+     - RO
+     - 0
+     - The crossings are running
+   * -
+     -
+     - [7]
+     - RATIO_PEND
+     - RO
+     - 0
+     - A ratio change is pending
    * - 0x00C
      - WEIGHTS
+     - [3:0]
+     - MSG
      - RW
-     - 0x00000011
-     - [3:0] message weight, [7:4] stream weight
+     - 1
+     - Message-channel weight w0
+   * -
+     -
+     - [7:4]
+     - STR
+     - RW
+     - 1
+     - Stream-channel weight w1
    * - 0x010
+     - LL_CLASS
+     - [2:0]
      - LL_CLASS
      - RW
      - 0
-     - [2:0] low-latency class
+     - Low-latency class, compared with bits [2:0] of beat 0
    * - 0x014
      - REPLAY_TIMEOUT
+     - [15:0]
+     - REPLAY_TIMEOUT
      - RW
-     - 0x00000100
-     - [15:0] link cycles
+     - 0x0100
+     - Replay timeout in link cycles (see Replay)
    * - 0x018
      - REPLAY_LIMIT
+     - [7:0]
+     - REPLAY_LIMIT
      - RW
-     - 0x00000008
-     - [7:0] replays without ack progress
+     - 0x08
+     - Replays without ack progress before a retrain (see Replay)
    * - 0x020
      - RATIO_SHADOW
+     - [5:0]
+     - P
      - RW
-     - 0x00000101
-     - [5:0] P, [13:8] Q
+     - 1
+     - Numerator of the next ratio
+   * -
+     -
+     - [13:8]
+     - Q
+     - RW
+     - 1
+     - Denominator of the next ratio
    * - 0x024
      - RATIO_APPLY
+     - [0]
+     - APPLY
      - WO
      - 0
-     - [0] APPLY, write 1 to check the shadow ratio and make it pending
+     - Write 1 to check the shadow ratio and make it pending
    * - 0x028
      - RATIO_PENDING
+     - [5:0]
+     - P
      - RO
-     - 0x00000101
-     - [5:0] P, [13:8] Q, [31] VALID
+     - 1
+     - Numerator of the pending ratio
+   * -
+     -
+     - [13:8]
+     - Q
+     - RO
+     - 1
+     - Denominator of the pending ratio
+   * -
+     -
+     - [31]
+     - VALID
+     - RO
+     - 0
+     - A change to this ratio is pending
    * - 0x02C
      - RATIO_ACTIVE
+     - [5:0]
+     - P
      - RO
-     - 
-     - [5:0] P, [13:8] Q of the current hyperperiod
+     - ``i_ratio_p``
+     - Numerator of the ratio of the current hyperperiod
+   * -
+     -
+     - [13:8]
+     - Q
+     - RO
+     - ``i_ratio_q``
+     - Denominator of the ratio of the current hyperperiod
    * - 0x030
      - RATIO_ERR
+     - [0]
+     - INVALID
      - W1C
      - 0
-     - [0] INVALID (a refused ratio), [1] BUSY (a write while a change was
-       pending)
+     - An apply found the shadow ratio invalid
+   * -
+     -
+     - [1]
+     - BUSY
+     - W1C
+     - 0
+     - A shadow write or an apply came while a change was pending
    * - 0x034
      - XING_LAT
+     - [1:0]
+     - TX
      - RO
-     - 
-     - [1:0] transmit crossing, [9:8] receive crossing, worst case in link
-       cycles
+     - live
+     - Worst-case transmit crossing latency in link cycles (see Transfer schedule)
+   * -
+     -
+     - [9:8]
+     - RX
+     - RO
+     - live
+     - Worst-case receive crossing latency in link cycles
    * - 0x038
      - REM_CRED
+     - [5:0]
+     - MSG
      - RO
-     - 
-     - [5:0] message channel, [13:8] stream channel remote credits
+     - 0
+     - Remote credits of the message channel, in messages
+   * -
+     -
+     - [13:8]
+     - STR
+     - RO
+     - 0
+     - Remote credits of the stream channel, in messages
    * - 0x040
      - IRQ_STATUS
+     - [0]
+     - ERR
      - W1C
      - 0
-     - [0] ERR, [1] LINK_UP, [2] LINK_DOWN, [3] RATIO_DONE
+     - An error was reported (see ERR_STATUS)
+   * -
+     -
+     - [1]
+     - LINK_UP
+     - W1C
+     - 0
+     - The link state became ACTIVE
+   * -
+     -
+     - [2]
+     - LINK_DOWN
+     - W1C
+     - 0
+     - The link state left ACTIVE
+   * -
+     -
+     - [3]
+     - RATIO_DONE
+     - W1C
+     - 0
+     - A ratio change completed
    * - 0x044
      - IRQ_ENABLE
+     - [3:0]
+     - ERR, LINK_UP, LINK_DOWN, RATIO_DONE
      - RW
      - 0
-     - [3:0] as IRQ_STATUS
+     - Enable of the IRQ_STATUS bit at the same position
    * - 0x048
      - ERR_STATUS
+     - [0]
+     - CRC
      - W1C
      - 0
-     - [0] CRC, [1] PROTO, [2] SYNC, [3] REPLAY_LIMIT, [4] RATIO
+     - A received word had a bad CRC
+   * -
+     -
+     - [1]
+     - PROTO
+     - W1C
+     - 0
+     - Protocol error
+   * -
+     -
+     - [2]
+     - SYNC
+     - W1C
+     - 0
+     - Sync error
+   * -
+     -
+     - [3]
+     - REPLAY_LIMIT
+     - W1C
+     - 0
+     - The replay limit was exceeded
+   * -
+     -
+     - [4]
+     - RATIO
+     - W1C
+     - 0
+     - A ratio write or apply was refused
    * - 0x050
      - PROBE_CTRL
+     - [0]
+     - ARM
+     - WO
+     - 0
+     - Write 1 to arm the probe
+   * -
+     -
+     - [4]
+     - CHANNEL
      - RW
      - 0
-     - [0] ARM (write 1 to arm, reads 0), [4] CHANNEL (0 message, 1 stream),
-       [10:8] CLASS
+     - Marker channel, 0 message, 1 stream
+   * -
+     -
+     - [10:8]
+     - CLASS
+     - RW
+     - 0
+     - Marker class, compared with bits [2:0] of beat 0
    * - 0x054
      - PROBE_STATUS
+     - [0]
+     - TX_DONE
      - RO
      - 0
-     - [0] TX_DONE, [1] RX_DONE
+     - PROBE_TX holds a result
+   * -
+     -
+     - [1]
+     - RX_DONE
+     - RO
+     - 0
+     - PROBE_RX holds a result
    * - 0x058
      - PROBE_TX
+     - [20:0]
+     - TIME
      - RO
      - 0
-     - [20:0] transmit half in 1/32 link cycle ([4:0] fraction)
+     - Transmit half in 1/32 link cycle, made of CYCLES and FRAC
+   * -
+     -
+     - [4:0]
+     - FRAC
+     - RO
+     - 0
+     - Fraction of a link cycle, in 1/32
+   * -
+     -
+     - [20:5]
+     - CYCLES
+     - RO
+     - 0
+     - Whole link cycles
    * - 0x05C
      - PROBE_RX
+     - [20:0]
+     - TIME
      - RO
      - 0
-     - [20:0] receive half in 1/32 link cycle ([4:0] fraction)
-   * - 0x100 to 0x134
-     - counters
+     - Receive half in 1/32 link cycle, made of CYCLES and FRAC
+   * -
+     -
+     - [4:0]
+     - FRAC
+     - RO
+     - 0
+     - Fraction of a link cycle, in 1/32
+   * -
+     -
+     - [20:5]
+     - CYCLES
+     - RO
+     - 0
+     - Whole link cycles
+   * - 0x100
+     - CNT_CRC_ERR
+     - [31:0]
+     - CNT_CRC_ERR
      - RW
      - 0
-     - 32-bit saturating event counters, in this order: CRC_ERR, NAK_SENT,
-       NAK_RCVD, REPLAY, REPLAYED_FLIT, TIMEOUT, RETRAIN, SYNC_ERR, PROTO_ERR,
-       NULL_DROP, LOST_FLITS, LOST_MSG_MSG, LOST_MSG_STR, REPLAY_LIMIT. A write
-       loads the counter.
-
-REPLAY counts replays started for any cause and REPLAYED_FLIT counts replayed
-words. TIMEOUT counts the replays that the replay timeout starts, so a timeout
-that meets a NAK in the same cycle is not counted. NAK_SENT counts words sent with the nak bit set, which is one word per
-NAK. LOST_FLITS can include flits that carried only credit returns, whose
-credits the clean-up restores.
+     - Received words with a bad CRC
+   * - 0x104
+     - CNT_NAK_SENT
+     - [31:0]
+     - CNT_NAK_SENT
+     - RW
+     - 0
+     - Words sent with the nak bit set, which is one word per NAK
+   * - 0x108
+     - CNT_NAK_RCVD
+     - [31:0]
+     - CNT_NAK_RCVD
+     - RW
+     - 0
+     - NAKs received
+   * - 0x10C
+     - CNT_REPLAY
+     - [31:0]
+     - CNT_REPLAY
+     - RW
+     - 0
+     - Replays started, for any cause
+   * - 0x110
+     - CNT_REPLAYED_FLIT
+     - [31:0]
+     - CNT_REPLAYED_FLIT
+     - RW
+     - 0
+     - Replayed words
+   * - 0x114
+     - CNT_TIMEOUT
+     - [31:0]
+     - CNT_TIMEOUT
+     - RW
+     - 0
+     - Replays started by the replay timeout
+   * - 0x118
+     - CNT_RETRAIN
+     - [31:0]
+     - CNT_RETRAIN
+     - RW
+     - 0
+     - Retrains
+   * - 0x11C
+     - CNT_SYNC_ERR
+     - [31:0]
+     - CNT_SYNC_ERR
+     - RW
+     - 0
+     - Sync errors
+   * - 0x120
+     - CNT_PROTO_ERR
+     - [31:0]
+     - CNT_PROTO_ERR
+     - RW
+     - 0
+     - Protocol errors
+   * - 0x124
+     - CNT_NULL_DROP
+     - [31:0]
+     - CNT_NULL_DROP
+     - RW
+     - 0
+     - Null transfers without TLAST, dropped on transmit
+   * - 0x128
+     - CNT_LOST_FLITS
+     - [31:0]
+     - CNT_LOST_FLITS
+     - RW
+     - 0
+     - Replay-buffer flits that a clean-up discards, including flits that carried only credit returns, whose credits the clean-up restores
+   * - 0x12C
+     - CNT_LOST_MSG_MSG
+     - [31:0]
+     - CNT_LOST_MSG_MSG
+     - RW
+     - 0
+     - Message-channel messages dropped by the packer and the unpacker
+   * - 0x130
+     - CNT_LOST_MSG_STR
+     - [31:0]
+     - CNT_LOST_MSG_STR
+     - RW
+     - 0
+     - Stream-channel messages dropped by the packer and the unpacker
+   * - 0x134
+     - CNT_REPLAY_LIMIT
+     - [31:0]
+     - CNT_REPLAY_LIMIT
+     - RW
+     - 0
+     - Times the replay limit was exceeded
 
 ``o_irq`` is high one link cycle after any bit is set in both IRQ_STATUS and
-IRQ_ENABLE. A counter written in the same cycle as its event loads the written
-value plus the event. LOST_FLITS adds the number of replay-buffer flits that a
-clean-up discards, and the LOST_MSG counters add the messages dropped by the
-packer and the unpacker of that channel. The C header ``sw/mh_d2d_regs.h``
-gives every offset, field and reset value.
+IRQ_ENABLE.
 
 
 Latency probe
