@@ -683,9 +683,7 @@ acked + 1:
 New flits wait until the replay is complete. A replay starts in the link
 cycle after its trigger with one NUL, then sends one flit per link cycle and
 skips flits that are acknowledged meanwhile. A new trigger during a replay
-restarts it. When triggers meet, a clean-up wins over a bring-up replay, which
-wins over a NAK, which wins over the timeout. A lost NAK is recovered by the
-timeout.
+restarts it. A lost NAK is recovered by the timeout.
 
 The timer runs only while flits are outstanding and the link is active, and a
 REPLAY_TIMEOUT of 0 is taken as 256. With a REPLAY_LIMIT of L, the (L+1)-th NAK
@@ -1672,25 +1670,25 @@ Errors
      - Reported by
    * - bad CRC
      - discard, NAK once per episode
-     - CRC error counter, ERR_STATUS
+     - CNT_CRC_ERR, ERR_STATUS.CRC
    * - reserved fmt with good CRC
      - discard, retrain
-     - protocol error counter, ERR_STATUS
+     - CNT_PROTO_ERR, ERR_STATUS.PROTO
    * - ack outside the window
      - ignore the ack, retrain
-     - protocol error counter, ERR_STATUS
+     - CNT_PROTO_ERR, ERR_STATUS.PROTO
    * - credits returned beyond RX_CREDITS
      - clamp, retrain
-     - protocol error counter, ERR_STATUS
+     - CNT_PROTO_ERR, ERR_STATUS.PROTO
    * - replay limit exceeded
      - retrain
-     - retrain counter, ERR_STATUS
+     - CNT_RETRAIN, CNT_REPLAY_LIMIT, ERR_STATUS.REPLAY_LIMIT
    * - sync pulse at a wrong phase, or missing
      - stop all transfers at once, relock on the next pulse, restart
-     - sync error counter, ERR_STATUS
+     - CNT_SYNC_ERR, ERR_STATUS.SYNC
    * - invalid ratio, or a ratio write while one is pending
      - refuse, keep the old values
-     - ERR_STATUS ratio error bit
+     - RATIO_ERR.INVALID or RATIO_ERR.BUSY, ERR_STATUS.RATIO
    * - APB access to an unmapped address, a write to a read-only register, or
        an access that meets a link-domain reset
      - no effect
@@ -1704,6 +1702,8 @@ Simultaneous events
 -------------------
 
 Where two events meet on one resource in one cycle, the outcome is as follows.
+Requests that meet a change already in progress are described with the change
+itself (see Replay, Ratio change and Resets).
 
 .. list-table::
    :header-rows: 1
@@ -1722,9 +1722,18 @@ Where two events meet on one resource in one cycle, the outcome is as follows.
    * - receive buffer written by an accepted flit, and a message leaving it
      - Both take place. A message whose end arrives in a cycle leaves at the
        earliest in the next cycle.
+   * - two or more replay triggers
+     - One replay starts. A clean-up wins over a bring-up replay, which wins
+       over a NAK, which wins over the timeout.
    * - NAK received and replay timeout
-     - One replay starts, from the NAK's ack + 1. It counts as a NAK replay.
+     - One replay starts, from the NAK's ack + 1. It counts as a NAK replay,
+       so CNT_REPLAY and CNT_NAK_RCVD count it, CNT_TIMEOUT does not, and it
+       counts once towards REPLAY_LIMIT.
    * - software retrain, PHY link drop, protocol error, replay limit
-     - One retrain.
+     - One retrain, counted once in CNT_RETRAIN. Each error is still reported
+       as in Errors.
    * - a hardware event and a write-one-to-clear of the same status bit
      - The bit stays set.
+   * - an event counter written by APB and its event
+     - The counter loads the written value plus the event count, and
+       saturates at 0xFFFFFFFF.
