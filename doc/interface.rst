@@ -13,15 +13,6 @@ sets at run time. Data crosses between the fabric and link clocks at scheduled
 instants only, through short lockstep crossings. There is no asynchronous FIFO
 and no synchronizer on the data path.
 
-This document specifies what you can observe at the ports and registers of one
-adapter and of a pair of adapters. Every number that verification needs is
-given here once.
-
-.. contents::
-   :local:
-   :depth: 1
-
-
 Clock domains
 -------------
 
@@ -409,8 +400,8 @@ above them zero, and the TLAST of the original transfer.
      - TKEEP = 0, TDATA = 0, TLAST = 1
    * - 0
      - 0
-     - nothing; the transfer is accepted and dropped
-     - nothing; the null-drop counter counts it
+     - nothing, because the transfer is accepted and dropped
+     - nothing, and CNT_NULL_DROP counts the transfer
 
 A dropped null transfer is accepted like any other transfer, so TREADY
 follows the same rules for it.
@@ -425,8 +416,9 @@ message whatever its length. Ready can therefore drop after eight messages
 even when the link is idle, for the short time until the transmit queue has
 passed them on. The fabric-side receive buffer holds RXO_MSGS = 8 messages
 per channel, counting the port's output register. A receive port can hold the
-consumer's ready low for as long as it likes. Nothing is lost, and the other channel keeps its full rate,
-because every buffer behind a port is protected by credits.
+consumer's ready low for as long as it likes. Nothing is lost, and the other
+channel keeps its full rate, because every buffer behind a port is protected
+by credits.
 
 
 Clocks, ratios and the sync pulse
@@ -645,15 +637,15 @@ with ``i_phy_rx_valid`` high as follows.
    * - good CRC, reserved fmt
      - Discard. Protocol error.
    * - good INIT
-     - Handled by bring-up; no sequence processing.
+     - Handled by bring-up, without sequence processing.
    * - good NUL or sequenced flit
      - Apply its ack, then its nak.
    * - sequenced, seq = exp, link active
-     - Accept: its beats enter the receive buffers and its credit returns
+     - Accept. Its beats enter the receive buffers and its credit returns
        are applied. exp advances. Any NAK episode ends.
    * - sequenced or NUL, (seq - exp) mod 64 in 1 .. 31
-     - A gap: flits were lost. Discard. Send a NAK unless one was already
-       sent in this episode.
+     - A gap, which means that flits were lost. Discard. Send a NAK unless
+       one was already sent in this episode.
    * - sequenced or NUL, (seq - exp) mod 64 in 32 .. 63
      - A duplicate from a replay. Discard silently.
 
@@ -729,7 +721,7 @@ Words received while ``i_phy_link_up`` is low are ignored.
 #. For BRINGUP_QUIET = 128 link cycles after it enters INIT, a side ignores
    every received word. CRC errors and reserved formats are still reported.
 #. On the first good INIT after the quiet window, a side decides whether the
-   bring-up is fresh: it is fresh when either INIT so far carries fresh = 1
+   bring-up is fresh. It is fresh when either INIT so far carries fresh = 1
    (its own or the far side's). A fresh bring-up cleans up at once (see
    below). The side then sends INIT with cleaned = 1 and its exp_seq.
 #. A side that has cleaned up becomes active on a good INIT with cleaned = 1,
@@ -786,9 +778,9 @@ states. In WAIT_UP only a software request retrains, and in DOWN and RETRAIN
 none does. An INIT with cleaned = 0 received while active sends the link back
 to INIT without dropping ``o_phy_link_en``, and counts as a retrain. The quiet
 window applies to this restart as well, so the link is back no sooner than
-BRINGUP_QUIET link cycles plus a round trip later. Flits waiting for replay survive a retrain unless
-the next bring-up is fresh. Nothing sequenced is sent while the link is not
-active.
+BRINGUP_QUIET link cycles plus a round trip later. Flits waiting for replay
+survive a retrain unless the next bring-up is fresh. Nothing sequenced is sent
+while the link is not active.
 
 
 Model-checked rules
@@ -909,11 +901,11 @@ run them alone with ``bash dv/unit/regs/run_model.sh``.
      - one APB reset, one access
      - as for the link
 
-A round is a link edge with at least one APB edge since the previous round,
-so the bound holds at any clock ratio. Progress is checked as this bounded
-response rather than with rumur's liveness property, because it also
-excludes a schedule that never settles, and because the liveness search with a
-reset of each side and one access did not finish within the limit. The bound of 56
+A round is a link edge with at least one APB edge since the previous round, so
+the bound holds at any clock ratio. Progress is checked as this bounded
+response rather than with rumur's liveness property, because it also excludes a
+schedule that never settles, and because the liveness search with a reset of
+each side and one access did not finish within the limit. The bound of 56
 rounds is the smallest that holds at both progress sizes, because 55 rounds
 fail after a link reset. A seeded run shows that 51 rounds fail from power-on
 alone, where 52 hold.
@@ -955,7 +947,7 @@ cycles. The path is as follows.
    * - flit body register
      - 1 link cycle
    * - transmit word register
-     - 1 link cycle; the word is on ``o_phy_tx_data`` after this edge
+     - 1 link cycle, after which the word is on ``o_phy_tx_data``
    * - PHY
      - D link cycles
    * - receive word register
@@ -989,15 +981,15 @@ when neither channel can fill it. The weights w0 (message) and w1 (stream) are
 taken one link cycle after they are written, and a weight of 0 counts as 1.
 
 The packer keeps a signed balance B, zero after reset. For each flit body, a0
-and a1 are the beats each channel can send: its queued beats up to seven,
-stopping before a message start without a remote credit and, for the stream
-channel, before a second message end. The message channel's share d is the
-largest n in 0 .. 7 with B + n(w0 + w1) - 7w0 <= 0. The flit then carries
+and a1 are the beats each channel can send. They are its queued beats up to
+seven, stopping before a message start without a remote credit and, for the
+stream channel, before a second message end. The message channel's share d is
+the largest n in 0 .. 7 with B + n(w0 + w1) - 7w0 <= 0. The flit then carries
 n0 = min(a0, max(d, need, 7 - a1)) message beats and n1 = min(a1, 7 - n0)
 stream beats, where need is the low-latency demand below (0 without one).
-Afterwards B grows by n0 w1 - n1 w0 and is clamped to plus or minus
-(w0 + w1). While both channels stay saturated, the message channel gets
-w0 / (w0 + w1) of the slots to within one beat.
+Afterwards B grows by n0 w1 - n1 w0 and is clamped to plus or minus (w0 + w1).
+While both channels stay saturated, the message channel gets w0 / (w0 + w1) of
+the slots to within one beat.
 
 When the low-latency class is enabled and a message of that class has beats
 among the message channel's a0 sendable beats, need is the position just past
@@ -1647,7 +1639,7 @@ edge after which the flit carrying its first beat is on ``o_phy_tx_data``. On
 the receiving die, PROBE_RX is the time from the link edge after which that
 flit is on ``i_phy_rx_data`` to the fabric edge after which the first beat is
 valid on the port. Fabric edges are placed on the link time line through the
-sequencer's schedule: in link cycle k of a hyperperiod, with a = kp mod q, a
+sequencer's schedule. In link cycle k of a hyperperiod, with a = kp mod q, a
 fabric edge lies (q - a)/p link periods after the cycle's opening edge, or on
 it when a = 0.
 
