@@ -1,10 +1,8 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who took no part in it
-and had only the requirements and the plan. Each finding below came with a
-concrete failing case. The plan was fixed as shown, and the table names the
-test or run that covers each fix. A row whose test does not exist yet says so.
+Each row below is a case that failed in the design as first planned, with its
+severity, the fix that the design carries, and the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -13,7 +11,7 @@ test or run that covers each fix. A row whose test does not exist yet says so.
    * - Id
      - Failing case
      - Severity
-     - Fix
+     - Fix or reason
      - Covered by
    * - R1
      - At 7/8 the receive write for the first fabric edge of a hyperperiod
@@ -24,7 +22,7 @@ test or run that covers each fix. A row whose test does not exist yet says so.
      - The link side derives its ring index from the pairing, not from the
        boundary, for start, stop and ratio change alike. Every slot carries
        its write index.
-     - ``unit_rseq_xing`` (every valid ratio); ``top_ratio_7_8``,
+     - ``unit_rseq_xing`` (every valid ratio), ``top_ratio_7_8``,
        ``top_ratio_1_4``, ``top_ratio_31_32_8_31``
    * - R2
      - A stream packet closed by a null transfer (TKEEP = 0, TLAST = 1) lost
@@ -38,7 +36,7 @@ test or run that covers each fix. A row whose test does not exist yet says so.
        and the sequencer saw a sync error every hyperperiod.
      - high
      - Only ratios in lowest terms are accepted.
-     - ``unit_regs`` (all 4,096 settings); ``top_ratio_refuse``
+     - ``unit_regs`` (all 4,096 settings), ``top_ratio_refuse``
    * - R4
      - With a receive buffer full, a corrupted flit whose fmt decoded to
        beats for that channel overwrote the oldest undelivered message.
@@ -60,7 +58,7 @@ test or run that covers each fix. A row whose test does not exist yet says so.
      - A side that has cleaned up also becomes active on any good NUL or
        sequenced flit. An active side ignores late INITs and retrains on one
        from a new bring-up.
-     - rumur message model; ``top_reset_skew``,
+     - rumur message model, ``top_reset_skew``,
        ``top_bring_up_corrupt_init``
    * - R7
      - After the far die's link reset, the survivor kept beats of a message
@@ -69,7 +67,7 @@ test or run that covers each fix. A row whose test does not exist yet says so.
      - high
      - A fresh bring-up drops unsent tails and incomplete received messages,
        counts them as lost, and restarts credits from real free space.
-     - rumur message model; ``top_reset_link_split_7_8``,
+     - rumur message model, ``top_reset_link_split_7_8``,
        ``top_reset_link_split_1_4``
    * - R8
      - A link-domain reset alone put the sequencer at 1/1 while the clock
@@ -77,7 +75,7 @@ test or run that covers each fix. A row whose test does not exist yet says so.
      - high
      - The sequencer adopts the running ratio from ``i_ratio_p`` and
        ``i_ratio_q`` after a link reset.
-     - ``unit_rseq_xing`` (link reset alone); ``top_reset_link_8_31_mid``
+     - ``unit_rseq_xing`` (link reset alone), ``top_reset_link_8_31_mid``
    * - R9
      - A fabric reset refreshed the transmit-queue credit while the queue
        still held 8 messages, so 16 messages went into an 8-message queue.
@@ -91,7 +89,7 @@ test or run that covers each fix. A row whose test does not exist yet says so.
      - medium
      - Apply copies the checked ratio into a pending register, which alone
        loads. Writes while pending are refused.
-     - ``unit_regs``; ``top_ratio_refuse``
+     - ``unit_regs``, ``top_ratio_refuse``
    * - R11
      - With 32 credits the credit loop carries full rate only for a PHY
        delay up to 12 link cycles.
@@ -106,18 +104,6 @@ test or run that covers each fix. A row whose test does not exist yet says so.
      - Local credit returns travel as wrapping running totals.
      - ``top_ratio_change_20``
 
-A second review of the plan worked six more cases through it. Each held for the
-plan as written and is answered in the design as follows.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 5 33 8 30 24
-
-   * - Id
-     - Failing case
-     - Severity
-     - Fix
-     - Covered by
    * - S1
      - After a link reset of one die, the survivor followed the non-fresh
        rule with the sequence number and credits of INITs sent before its own
@@ -127,7 +113,7 @@ plan as written and is answered in the design as follows.
      - A bring-up is fresh when either side's INIT says so, both sides clean
        up, and only INITs marked cleaned carry a usable exp_seq. Credits
        restart at zero and come back as returns of real free space.
-     - rumur message model; ``top_reset_link_far_full_7_8``,
+     - rumur message model, ``top_reset_link_far_full_7_8``,
        ``top_reset_link_far_full_1_4``
    * - S2
      - A fabric reset alone let the link side read a slot that the fabric
@@ -137,7 +123,7 @@ plan as written and is answered in the design as follows.
      - Slot storage has no reset and carries its write index, so a reader
        ignores a stale slot and a reset never changes a slot off schedule.
        The fabric side learns that it may run only through a synchronizer.
-     - ``unit_rseq_xing`` (each reset alone); ``top_reset_fabric_full_7_8``,
+     - ``unit_rseq_xing`` (each reset alone), ``top_reset_fabric_full_7_8``,
        ``top_reset_fabric_full_1_4``
    * - S3
      - A link reset left the fabric ports accepting for a synchronizer delay,
@@ -155,28 +141,25 @@ plan as written and is answered in the design as follows.
      - A cleaned side holds no remote credits until the far side is active
        and returns them, so the flits it may discard carry only credit
        returns, which the clean-up restores.
-     - rumur message model (cover point); ``top_bring_up_drop``
+     - rumur message model (cover point), ``top_bring_up_drop``
    * - S5
      - A reset of either side of the APB toggle handshake repeated a register
        write or completed one without performing it.
      - high
      - After either reset, each side flips a flush bit and waits for six
-       echoes before it opens, so no toggle from before the reset is ever
-       taken as a request. A simpler scheme, in which each side holds its
-       half of the handshake while the far side's reset flag is raised and
-       acknowledged, was model-checked and rejected. A second reset of one
-       side during the first one's handshake let an acknowledge left over
-       from the first end the new handshake, so an access launched in
-       between was executed after it had ended with PSLVERR. Adding a wait
-       for a low acknowledge before the raise failed the same way after a
-       reset that cut a raise short.
+       echoes before it opens, so no toggle from before the reset is taken as
+       a request. Holding each half of the handshake while the far reset flag
+       was raised was rejected, because the register crossing model then showed
+       an access executed after it had ended with PSLVERR. This happened after
+       a second reset of one side during the handshake, and, with a wait for a
+       low acknowledge added, after a reset that cut a raise short.
      - ``unit_regs`` (each reset alone after an odd and an even number of
-       accesses, double resets); ``top_reset_apb_odd_7_8``,
+       accesses, double resets), ``top_reset_apb_odd_7_8``,
        ``top_reset_apb_even_1_4``, ``top_reset_link_odd_7_8``,
-       ``top_reset_link_even_20_7_8``; rumur register crossing model in
+       ``top_reset_link_even_20_7_8``, and the register crossing model of
        ``make model`` (safety with one reset of each side and two accesses,
-       progress within 56 rounds after one reset of either side), which
-       finds no error at six flush steps and finds the stale echo at four.
+       progress within 56 rounds after one reset of either side), which finds
+       no error at six flush steps and finds the stale echo at four
    * - S6
      - After a sync pulse one cycle late, draining on the old phase wrote and
        read slots less than a link period apart, so messages were duplicated,
@@ -185,5 +168,5 @@ plan as written and is answered in the design as follows.
      - A sync error stops every link-side enable at once, stops the fabric
        side through a synchronizer, and restarts only after relocking. There
        is no drain.
-     - ``unit_rseq_xing`` (1T slip at 3/4); ``top_sync_late_3_4``,
+     - ``unit_rseq_xing`` (1T slip at 3/4), ``top_sync_late_3_4``,
        ``top_sync_missing_7_8``
