@@ -292,7 +292,7 @@ Resets and registers
      - ``top_reset_apb_odd_7_8``, ``top_reset_apb_even_1_4``,
        ``top_reset_link_odd_7_8``, ``top_reset_link_even_20_7_8``,
        ``top_reset_link_even_7_8``, ``top_reset_link_one_cycle_1_4``,
-       ``top_reset_link_two_cycles_1_4``; ``unit_regs``
+       ``top_reset_link_two_cycles_1_4``, ``unit_regs``
      - none
    * - APB access in the first cycle after an APB reset
      - ``top_reset_full_apb_7_8``, ``top_reset_full_apb_1_4``
@@ -622,7 +622,7 @@ testbench for the sequencer rules.
 
 A task with one ratio changes only to that ratio. A task with two starts at
 the first, and each change goes to either ratio, so both directions are
-reached. The cover tasks show how deep the interesting traces are: at 2/3 and
+reached. The cover tasks show how deep the interesting traces are. At 2/3 and
 3/4 the first lap after a change is complete at event 34 and a change back at
 event 44, and at 1/2 and 1/1 at events 23 and 27. At 7/8 the first change is
 done at event 44, because the sequencer loads a ratio only once the sync pulse
@@ -709,6 +709,6 @@ The bench also expects the fabric ready and valid outputs low at every edge
 that samples the fabric reset low, and PREADY and PSLVERR low at every edge
 that samples the APB reset low. It prints the first 40 unknown samples with
 their edge, and for each output the edges it checked and the first and last
-edge at which it was unknown. The rule for the link outputs is the one of the
-Resets section of the interface specification: quiet from the first edge that
+edge at which it was unknown. The link outputs follow the Resets section of
+the interface specification, which has them quiet from the first edge that
 samples the link reset low.
