@@ -13,6 +13,7 @@ sets at run time. Data crosses between the fabric and link clocks at scheduled
 instants only, through short lockstep crossings. There is no asynchronous FIFO
 and no synchronizer on the data path.
 
+
 Clock domains
 -------------
 
@@ -1009,12 +1010,12 @@ Ratio change
 ------------
 
 A ratio change is local to one die. Software writes the shadow ratio and then
-writes apply. An invalid ratio is refused with the ratio error bit set and the
+writes apply. An invalid ratio is refused with RATIO_ERR.INVALID set and the
 old ratio kept. A ratio is invalid when p = 0, p > q, q > 32, 4p < q, or p/q is
 not in lowest terms (2/4 and 16/32 are refused). A valid ratio is copied to the
 pending register, and only that copy is loaded. While a change is pending, a
-write to the shadow ratio and a second apply are refused with the ratio error
-bit.
+write to the shadow ratio and a second apply are refused with RATIO_ERR.BUSY
+set, and the shadow and pending ratios keep their values.
 
 While the change is pending the adapter holds both transmit ports not ready and
 stops writing the receive crossings. Once every slot written before the hold
