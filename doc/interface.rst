@@ -1695,8 +1695,10 @@ Simultaneous events
 -------------------
 
 Where two events meet on one resource in one cycle, the outcome is as follows.
-Requests that meet a change already in progress are described with the change
-itself (see Replay, Ratio change and Resets).
+Register accesses reach the register file one at a time through the APB
+slave, so two register writes never meet. Requests that meet a change already
+in progress are described with the change itself (see Replay, Ratio change and
+Resets).
 
 .. list-table::
    :header-rows: 1
