@@ -32,10 +32,17 @@ if { [llength [all_clocks]] == 0 } {
   create_clock -name lnk_clk -period $clk_period
 }
 
-# The APB clock is unrelated to the PLL; its paths cross on synchronizers only
+# Bound the APB crossings to one link period
+# The APB clock is unrelated to the PLL, so paths between it and the PLL clocks
+# have no hold relation and are cut for hold. Setup is held to one link period,
+# which is shorter than the synchronizer delay that the toggle handshake leaves
+# before the far side samples the request or response fields.
 if { [llength [get_clocks -quiet apb_clk]] > 0 } {
-  set_clock_groups -asynchronous -group [get_clocks -quiet {lnk_clk fab_clk}] \
-    -group [get_clocks apb_clk]
+  set pll_clocks [get_clocks -quiet {lnk_clk fab_clk}]
+  set_max_delay -ignore_clock_latency -from [get_clocks apb_clk] -to $pll_clocks $clk_period
+  set_max_delay -ignore_clock_latency -from $pll_clocks -to [get_clocks apb_clk] $clk_period
+  set_false_path -hold -from [get_clocks apb_clk] -to $pll_clocks
+  set_false_path -hold -from $pll_clocks -to [get_clocks apb_clk]
 }
 
 # Domain of each data port, for the block and for each unit laid out alone
@@ -45,7 +52,8 @@ proc port_domain { design port } {
     mh_chan {fab {*}}
     mh_rseq {fab {i_fab_rst_n o_fab_*}}
     mh_xing {fab {i_wr_*}}
-    mh_regs {apb {i_apb_rst_n i_p* o_p*}}
+    mh_regs {apb {i_apb_rst_n i_psel i_penable i_pwrite i_paddr* i_pwdata* i_pstrb* i_pprot* o_prdata*
+      o_pready o_pslverr}}
   }
   if { [dict exists $rules $design] } {
     dict for {domain patterns} [dict get $rules $design] {
