@@ -117,6 +117,59 @@ Arbitration
    * - Low-latency class sent ahead of the share
      - ``top_lowlat_1to1``, ``top_lowlat_31_32_8_31``
      - ``c_low_latency_take``, ``c_low_latency_pass``
+   * - Low-latency message under stream load at the uncontended latency of its
+       phase
+     - ``top_lowlat_exact_1to1``, ``top_lowlat_exact_7_8``,
+       ``top_lowlat_exact_8_31``, ``top_lowlat_exact_31_32_8_31``
+     - ``c_low_latency_pass``
+   * - Low-latency message behind earlier messages of its channel
+     - ``top_lowlat_behind_7_8``, ``top_lowlat_behind_heavy_1to1`` (listed
+       known issue)
+     - ``c_low_latency_pass``
+
+The ``lowlat`` tests hold every low-latency message to an exact figure rather
+than to the uncontended bound, because at 1/1 a message that loses the pass
+arrives one link cycle late and still meets the bound. Both dies send
+four-beat messages next to four-beat stream transfers at full rate, with
+weights 1 and 15. Without the pass the packer then has three free slots for
+the message and sends its last beat one flit later.
+
+After the loaded window the test drains the link and sends two uncontended
+messages from every accept phase (modulo the least common multiple of the two
+q) at which a low-latency message was accepted. The two must see the same
+latency, below 8T + T_fabB, and equal to the figure that the steps of the
+specification's Data path timing give: the transmit queue written at the
+first link edge at or after F + T, the receive buffer written 4 + D link
+edges later, and the message valid from the first fabric edge of the
+receiving die at or after the second link edge after that write. Every
+low-latency message of the loaded window with latency L and uncontended
+latency U at its phase must then meet the following rule, where k counts the
+earlier messages of its channel that the receiving port took after the
+message's uncontended time (accept + D + U):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Rule
+   * - k = 0
+     - L = U
+   * - k > 0
+     - L <= U + k T_fabB
+
+The message consumers are always ready, so a message valid after fabric edge
+E is taken at E + T_fabB. The tests fail when fewer messages than
+``min_lowlat`` (k = 0) or ``min_behind`` (k > 0) were seen.
+
+At 8/31 on both dies, a message one flit late is seen late only at the accept
+phases where a receiving fabric edge falls in the link cycle that the flit
+moves, and at sync phases 7 and 19 there is none. ``top_lowlat_exact_8_31``
+therefore runs at sync phases 7 and 5, where about half the phases show it.
+You can check that a case depends on the pass by adding ``ll_enable_a = 0``
+and ``ll_enable_b = 0`` to a copy, which clears LL_EN while the bench still
+sends and checks the class. Each of the four ``top_lowlat_exact_*`` cases then
+fails.
 
 
 Link protocol
