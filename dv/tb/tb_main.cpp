@@ -959,7 +959,12 @@ int main(int argc, char **argv) {
   cfg.corrupt_wraps = int(cf.number("corrupt_wraps", 0));
   cfg.watchdog = uint64_t(cf.number("watchdog", 4000));
   cfg.phy_hold = cf.number("phy_hold", 0) != 0;
-  std::string test = cf.get("test", "traffic");
+  // Refuse a case without a test kind, which would otherwise run nothing and pass
+  if (!cf.has("test")) {
+    printf("FAIL %s: no test kind\n", cfg.name.c_str());
+    return 1;
+  }
+  std::string test = cf.get("test");
   printf("RUN %s test=%s seed=%llu ratio=%d/%d:%d/%d phase=%d:%d D=%d\n", cfg.name.c_str(),
          test.c_str(), (unsigned long long)cfg.seed, cfg.p[0], cfg.q[0], cfg.p[1], cfg.q[1],
          cfg.phase[0], cfg.phase[1], cfg.delay);
