@@ -38,6 +38,37 @@ module mh_xing_prop
     return x;
   endfunction
 
+  // Whether a transmit read can share a clock event with a fabric edge.
+  // Fabric edge j falls at jq/p link periods and its transmit read at link
+  // edge ceil(jq/p) + 1, and in lowest terms only the boundary link edge
+  // carries a fabric edge.
+  function automatic bit read_on_fab_edge(input int unsigned p, input int unsigned q);
+    for (int unsigned j = 0; j < p; j++) begin
+      if (((j * q + p - 1) / p + 1) % q == 0) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Latest link edge after a fabric edge, counted from 0 and below limit,
+  // that can carry a transmit read
+  function automatic int unsigned last_read_edge(input int unsigned p, input int unsigned q,
+                                                 input int unsigned limit);
+    int unsigned last;
+    last = 0;
+    for (int unsigned j = 0; j < p; j++) begin
+      for (int unsigned i = 0; i < p; i++) begin
+        for (int unsigned c = 0; c < limit; c++) begin
+          if ((j * q / p + 1 + c) % q == ((i * q + p - 1) / p + 1) % q && c > last) begin
+            last = c;
+          end
+        end
+      end
+    end
+    return last;
+  endfunction
+
   localparam int unsigned UNIT = P * P2 / gcd(P, P2);
   localparam int unsigned FAB_PERIOD = UNIT * Q / P;
   localparam int unsigned FAB_PERIOD2 = UNIT * Q2 / P2;
@@ -774,6 +805,7 @@ module mh_xing_prop
   logic restarted_r = 1'b0;
   logic sync_hit_r = 1'b0;
   logic sync_restarted_r = 1'b0;
+  logic sync_rx_taken_r = 1'b0;
   logic switched_r = 1'b0;
   logic switched_back_r = 1'b0;
   logic [2:0] tx_after_r = '0;
@@ -791,6 +823,9 @@ module mh_xing_prop
     end
     if (sync_hit_r && lnk_edge && lnk_start && !xing_run) begin
       sync_restarted_r <= 1'b1;
+    end
+    if (sync_restarted_r && rx_take) begin
+      sync_rx_taken_r <= 1'b1;
     end
     if (live && second_nxt != second_r) begin
       switched_r      <= 1'b1;
@@ -817,14 +852,53 @@ module mh_xing_prop
     end
   end
 
+  // At p = 1 and q > 1 every fabric edge falls on link edge 0 of a
+  // hyperperiod and every transmit read on link edge 1. A transmit read then
+  // never meets a receive read, and the last one after a fabric reset comes
+  // at the first link edge after it, not the third. At such ratios the two
+  // covers that need those events take their nearest reachable form.
+  localparam bit READ_ON_FAB_EDGE = read_on_fab_edge(P, Q) || read_on_fab_edge(P2, Q2);
+  localparam int unsigned LAST_READ_1 = last_read_edge(P, Q, FAB_STOP_EDGES);
+  localparam int unsigned LAST_READ_2 = last_read_edge(P2, Q2, FAB_STOP_EDGES);
+  localparam int unsigned FAB_RESET_LAST_READ = (LAST_READ_2 > LAST_READ_1) ? LAST_READ_2 : LAST_READ_1;
+
   // Reach restarts only where faults are allowed, and a change back only between two ratios
   if (!STEADY) begin : g_fault_covers
     always_ff @(posedge i_clk) begin
       if (live) begin
         c_tx_restart : cover (tx_take && restarted_r);
         c_rx_restart : cover (rx_take && restarted_r);
-        c_sync_restart : cover (tx_take && rx_take && sync_restarted_r);
-        c_fab_reset_read : cover (lnk_edge && fab_wait_r && fab_wait_edges_r == 6'd2 && tx_rd_en);
+      end
+    end
+
+    // Reach reads of both directions after a sync restart, in one event where they can meet
+    if (READ_ON_FAB_EDGE) begin : g_sync_restart
+      always_ff @(posedge i_clk) begin
+        if (live) begin
+          c_sync_restart : cover (tx_take && rx_take && sync_restarted_r);
+        end
+      end
+    end else begin : g_sync_restart_apart
+      always_ff @(posedge i_clk) begin
+        if (live) begin
+          c_sync_restart_apart : cover (tx_take && sync_rx_taken_r);
+        end
+      end
+    end
+
+    // Reach the last transmit read that a fabric reset still lets through
+    if (FAB_RESET_LAST_READ == FAB_STOP_EDGES - 1) begin : g_fab_reset_read
+      always_ff @(posedge i_clk) begin
+        if (live) begin
+          c_fab_reset_read : cover (lnk_edge && fab_wait_r && fab_wait_edges_r == 6'd2 && tx_rd_en);
+        end
+      end
+    end else begin : g_fab_reset_last_read
+      always_ff @(posedge i_clk) begin
+        if (live) begin
+          c_fab_reset_last_read : cover (lnk_edge && fab_wait_r &&
+              fab_wait_edges_r == 6'(FAB_RESET_LAST_READ) && tx_rd_en);
+        end
       end
     end
   end

@@ -272,7 +272,7 @@ minutes of compiling.
 | Two-die netlist test | `make gate`'s two-die testbench passed on the netlist of revision b921e63 and has not been run on the present one. |
 | Recovery stalls | A flit whose NAK is corrupted too waits for the replay timeout, which stalled the ports of die B for up to 281 link cycles in `top_ratio_change_replay_s2050` (`make test`). No figure of the specification bounds such a stall. The ratio-change tests report it apart from the change's own stall, as the Ratio change section of the specification describes. |
 | Low-latency class checks | The latency checks cannot tell whether the low-latency pass works at 1/1, where losing it costs one link cycle inside the bound. A low-latency message queued behind earlier messages of its channel is reported but not held to the bound. |
-| Crossing cover task at 1/4 | `mh_xing/r1_4_cover` does not reach `c_sync_restart` and `c_fab_reset_read` within depth 60 (nor 100), and is listed in `formal/known_issues`. The 1/1, 3/4 and 7/8 cover tasks reach both. |
+| Crossing cover points at 1/4 | At p = 1 and q > 1 a transmit read never shares a clock event with a receive read, and the last transmit read after a fabric reset comes at the first link edge after it. `mh_xing/r1_4_cover` therefore covers `c_sync_restart_apart` and `c_fab_reset_last_read` in place of `c_sync_restart` and `c_fab_reset_read`, which the 1/1, 3/4 and 7/8 cover tasks reach (`make formal`). |
 | `make formal` time | The crossing proof takes about 11 minutes at four jobs, most of it in the race task at 1/2 and 1/1 (depth 40). |
 | Bring-up assumptions | The quiet window assumes in-order delivery, a PHY delay of at most 32 link cycles, and held words delivered within that delay after link-up (the specification, section Bring-up). Each bring-up takes 128 link cycles longer. |
 | Soak | The soak driver steers clear of three bench limits (back-to-back NAK replays during a ratio change at high corruption rates, split-message resets at most ratio pairs, and `reset_full` link resets of one to three cycles), which are therefore not soaked. |
