@@ -994,16 +994,27 @@ the slots to within one beat.
 
 When the low-latency class is enabled and a message of that class has beats
 among the message channel's a0 sendable beats, need is the position just past
-the last such beat, so the message channel takes priority in the flit up to
-the end of that message. Messages are split across flits freely.
+the last such beat. Messages are split across flits freely. Because n0 is at
+least need, every flit body built while a low-latency message has a beat among
+the a0 sendable beats carries message beats at least up to the last beat of
+that message, or in all seven slots when the message reaches past them. This
+is the priority that the class is given on the wire.
 
-A low-latency message therefore goes into the first flit body built after it
+A message written into the transmit queue at link edge E is queued for the
+flit body built in the link cycle that starts at E (see Data path timing). A
+low-latency message with no earlier message of its channel ahead of it and a
+remote credit in hand therefore goes into the first flit body built after it
 reaches the transmit queue, whatever stream beats are queued, and under stream
-load it sees the uncontended latency of Data path timing. The class does not
-pass earlier messages of the message channel. The receiving port presents one
-message per fabric edge, so a low-latency message that arrives behind an
-earlier message of its channel waits up to one fabric period of the receiving
-die for each such message, and the uncontended bound does not apply to it.
+load it sees the uncontended latency of Data path timing.
+
+The class does not pass earlier messages of the message channel. While seven
+or more beats of earlier messages are sendable ahead of a low-latency message,
+or its start waits for a remote credit, it has no beat among the a0 sendable
+beats and need is 0. The earlier messages then move at the share that d, a1
+and the credits give them, and the receiving port presents one message per
+fabric edge. A low-latency message behind earlier messages of its channel is
+therefore held to no latency bound, only to the priority above and to the
+order of its channel.
 
 
 Ratio change
