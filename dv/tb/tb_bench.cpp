@@ -482,6 +482,11 @@ void Bench::phy_capture(int d) {
   received[d]->own_word(f);
   bool new_flit = wire[d]->new_flits > new_before;
 
+  // Keep sequenced flits for tests that follow the packer
+  if (record_flits && f.sequenced()) {
+    flits[d].push_back(FlitRecord{link_edge_, f.n0, f.ends, f.cred0, !new_flit});
+  }
+
   // Note an INIT that follows active words while the link enable stayed high
   if (f.init() && !last_word_init_[d] && link_en_steady_[d]) {
     init_restarts[d]++;
@@ -792,6 +797,7 @@ void Bench::post_fabric(int d) {
       s.channel = ch;
       s.id = entry.id;
       s.accept = entry.accept_time;
+      s.beats = entry.msg.len + 1;
       s.visible = rp.visible;
       s.latency = rp.visible - entry.accept_time - Rat(cfg_.delay);
       s.low_latency = ch == mh::kChMsg && tx[1 - d][ch].cfg.ll_class >= 0 &&

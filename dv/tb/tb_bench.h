@@ -137,6 +137,16 @@ struct LatencySample {
   Rat latency;
   bool low_latency = false;
   bool queued = false;
+  int beats = 0;
+};
+
+// One sequenced flit as it left a die
+struct FlitRecord {
+  uint64_t cycle = 0;
+  int n0 = 0;
+  int ends = 0;
+  int cred0 = 0;
+  bool replay = false;
 };
 
 // What the fabric ports showed in the first cycle after a reset
@@ -235,6 +245,8 @@ class Bench {
   std::unique_ptr<mh::WireMonitor> wire[kDies];
   std::unique_ptr<mh::ReceiveMonitor> received[kDies];
   std::vector<LatencySample> latencies;
+  bool record_flits = false;
+  std::vector<FlitRecord> flits[kDies];
   FabricClock fabric[kDies];
   std::mt19937_64 rng;
   uint64_t words_corrupted[kDies] = {0, 0};

@@ -3,6 +3,7 @@
 #include <algorithm>
 #include <cstdio>
 #include <map>
+#include <set>
 #include <string>
 #include <vector>
 
@@ -49,6 +50,228 @@ void show_ahead(const Bench &bench, size_t first, size_t late) {
   }
 }
 
+// Link cycles by which a credit return may reach the packer later than the check stage
+constexpr int64_t kCreditSlack = 2;
+
+// One message of the transmit queue as the testbench follows it
+struct QueuedMessage {
+  uint64_t id = 0;
+  int64_t queued_at = 0;
+  int beats = 0;
+  int sent = 0;
+  bool low_latency = false;
+};
+
+// Message beats that the arbitration can send in one flit body
+struct Sendable {
+  int beats = 0;
+  int need = 0;
+  bool earlier_ahead = false;
+  std::vector<size_t> low_latency;
+};
+
+// Priority check of one direction
+struct PriorityReport {
+  size_t bodies = 0;
+  size_t behind = 0;
+  size_t undecided = 0;
+  size_t after_stall = 0;
+  size_t stalls = 0;
+  size_t failures = 0;
+  int64_t fewest_credits = INT64_MAX;
+  std::set<uint64_t> crowded;
+  std::set<uint64_t> failed;
+  std::string first_failure;
+};
+
+// Walk the queue from its head up to seven beats, stopping before a start without a credit
+Sendable sendable_beats(const std::vector<QueuedMessage> &queue, size_t head, size_t tail,
+                        int64_t credits) {
+  Sendable out;
+  for (size_t i = head; i < tail && out.beats < mh::kFlitSlots; i++) {
+    const QueuedMessage &m = queue[i];
+    if (m.sent == 0) {
+      if (credits <= 0) break;
+      credits--;
+    }
+    int before = out.beats;
+    out.beats += std::min(m.beats - m.sent, mh::kFlitSlots - out.beats);
+    if (!m.low_latency) continue;
+    if (out.need == 0 && before > 0) out.earlier_ahead = true;
+    out.need = out.beats;
+    out.low_latency.push_back(i);
+  }
+  return out;
+}
+
+// Show the head of the queue
+std::string queue_str(const std::vector<QueuedMessage> &queue, size_t head, size_t tail) {
+  std::string text;
+  for (size_t i = head; i < tail && i < head + 4; i++) {
+    const QueuedMessage &m = queue[i];
+    text += " " + std::to_string(m.id) + (m.low_latency ? "(LL)" : "") + ":" +
+            std::to_string(m.beats - m.sent) + "/" + std::to_string(m.beats);
+  }
+  return text.empty() ? " none" : text;
+}
+
+// Follow the transmit queue of one die through the window and hold every flit body built while
+// a low-latency beat is sendable to the priority of the class. A body leaves as the word two
+// link edges after its build, and a credit return counts from the far die's check stage.
+bool check_priority(const BenchConfig &cfg, Bench &bench, int sender, size_t first,
+                    size_t last, uint64_t start, uint64_t end, int64_t credits_at_start,
+                    PriorityReport &report) {
+  int receiver = 1 - sender;
+  std::string direction = std::string("die ") + kDieName[sender] + " to " + kDieName[receiver];
+
+  // List the sender's messages in accept order
+  std::vector<QueuedMessage> queue;
+  for (size_t i = first; i < last; i++) {
+    const LatencySample &s = bench.latencies[i];
+    if (s.die != receiver || s.channel != mh::kChMsg) continue;
+    QueuedMessage m;
+    m.id = s.id;
+    m.queued_at = ceil_rat(s.accept + Rat(1));
+    m.beats = s.beats;
+    m.low_latency = s.low_latency;
+    queue.push_back(m);
+  }
+  std::sort(queue.begin(), queue.end(),
+            [](const QueuedMessage &a, const QueuedMessage &b) { return a.id < b.id; });
+  for (size_t i = 1; i < queue.size(); i++) {
+    if (queue[i].id != queue[i - 1].id + 1) {
+      bench.fail(direction + ": message " + std::to_string(queue[i - 1].id + 1) +
+                 " of the loaded window was not delivered, so its queue cannot be followed");
+      return false;
+    }
+  }
+
+  // Take the sender's words and the far die's credit returns of the window
+  std::map<uint64_t, FlitRecord> words;
+  for (const FlitRecord &f : bench.flits[sender]) {
+    if (f.cycle < start || f.cycle > end) continue;
+    if (f.replay) {
+      bench.fail(direction + ": replayed flit at link cycle " + std::to_string(f.cycle) +
+                 ", so the build cycle of each flit body is not known");
+      return false;
+    }
+    words[f.cycle] = f;
+  }
+  std::vector<std::pair<uint64_t, int>> returns;
+  for (const FlitRecord &f : bench.flits[receiver]) {
+    uint64_t applied = f.cycle + uint64_t(cfg.delay) + 2;
+    if (f.cycle < start && applied + kCreditSlack >= start) {
+      bench.fail(direction + ": flit from die " + kDieName[receiver] + " at link cycle " +
+                 std::to_string(f.cycle) + " still in flight when the traffic started");
+      return false;
+    }
+    if (f.cycle >= start && f.cycle <= end && f.cred0 > 0) returns.emplace_back(applied, f.cred0);
+  }
+
+  size_t head = 0, tail = 0, early_next = 0, late_next = 0;
+  int64_t started = 0, returned_early = 0, returned_late = 0;
+  bool after_stall = false;
+  for (uint64_t build = start; build + 2 <= end; build++) {
+    // Queue the messages written at this edge and count the credits applied by it
+    while (tail < queue.size() && queue[tail].queued_at <= int64_t(build)) tail++;
+    while (early_next < returns.size() && returns[early_next].first <= build) {
+      returned_early += returns[early_next++].second;
+    }
+    while (late_next < returns.size() && returns[late_next].first + kCreditSlack <= build) {
+      returned_late += returns[late_next++].second;
+    }
+    Sendable early = sendable_beats(queue, head, tail, credits_at_start + returned_early - started);
+    Sendable late = sendable_beats(queue, head, tail, credits_at_start + returned_late - started);
+    report.fewest_credits =
+        std::min(report.fewest_credits, credits_at_start + returned_late - started);
+
+    // Read the word of this body, if it left as a new flit
+    auto found = words.find(build + 2);
+    bool sent = found != words.end();
+    int n0 = sent ? found->second.n0 : 0;
+    int ends = sent ? found->second.ends : 0;
+    char where[160];
+    snprintf(where, sizeof where, ", flit body built at link cycle %llu and sent at %llu: ",
+             (unsigned long long)build, (unsigned long long)build + 2);
+
+    // Expect the flit's message slots and end marks to match the queue
+    if (n0 > early.beats) {
+      bench.fail(direction + where + std::to_string(n0) + " message beats, but only " +
+                 std::to_string(early.beats) + " sendable, queue" + queue_str(queue, head, tail));
+      return false;
+    }
+    size_t index = head;
+    int offset = queue.empty() ? 0 : queue[head].sent;
+    for (int slot = 0; slot < n0; slot++) {
+      bool end_mark = offset + 1 == queue[index].beats;
+      if (end_mark != (((ends >> slot) & 1) != 0)) {
+        bench.fail(direction + where + "end mark of slot " + std::to_string(slot) +
+                   " does not match the queue" + queue_str(queue, head, tail));
+        return false;
+      }
+      offset++;
+      if (end_mark) {
+        index++;
+        offset = 0;
+      }
+    }
+
+    // Hold the body to the priority of the class
+    if (early.need > 0 || late.need > 0) {
+      if (after_stall) {
+        report.after_stall++;
+      } else if (early.need != late.need) {
+        report.undecided++;
+      } else {
+        report.bodies++;
+        if (early.earlier_ahead) report.behind++;
+        if (n0 < early.need) {
+          report.failures++;
+          for (size_t i : early.low_latency) report.failed.insert(queue[i].id);
+          if (report.first_failure.empty()) {
+            report.first_failure = direction + where + std::to_string(n0) +
+                                   " message beats, low-latency beats sendable up to slot " +
+                                   std::to_string(early.need - 1) + ", queue" +
+                                   queue_str(queue, head, tail);
+          }
+        }
+      }
+    }
+
+    // Note a message that reached the queue behind seven or more sendable beats
+    for (size_t i = head; i < tail; i++) {
+      if (!queue[i].low_latency || queue[i].queued_at != int64_t(build)) continue;
+      bool listed = std::find(early.low_latency.begin(), early.low_latency.end(), i) !=
+                    early.low_latency.end();
+      if (!listed) report.crowded.insert(queue[i].id);
+    }
+
+    // Skip the next body after a cycle without a new flit while message beats were sendable,
+    // because a body held by the link layer may leave later than two edges after its build
+    if (!sent && late.beats > 0) {
+      report.stalls++;
+      after_stall = true;
+    } else if (sent) {
+      after_stall = false;
+    }
+
+    // Take the sent beats off the queue
+    for (int slot = 0; slot < n0; slot++) {
+      QueuedMessage &m = queue[head];
+      if (m.sent == 0) started++;
+      m.sent++;
+      if (m.sent == m.beats) head++;
+    }
+  }
+  if (head != queue.size()) {
+    bench.fail(direction + ": " + std::to_string(queue.size() - head) +
+               " messages still queued at the end of the window, queue" +
+               queue_str(queue, head, tail));
+    return false;
+  }
+  return true;
+}
+
 std::string ref_key(int receiver, const Rat &phase) {
   return std::to_string(receiver) + ":" + phase.str();
 }
@@ -82,6 +305,7 @@ bool program_dies(const CaseFile &cf, Bench &bench, int &classes) {
 
 bool test_lowlat(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
   int classes = 0;
+  bench.record_flits = true;
   if (!bring_up(bench) || !program_dies(cf, bench, classes)) return false;
   if (classes == 0) {
     bench.fail("the case sets no low-latency class");
@@ -108,10 +332,13 @@ bool test_lowlat(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
   // Run the loaded window
   uint64_t cycles = uint64_t(cf.number("cycles", 6000));
   size_t first = bench.latencies.size();
+  uint64_t start = bench.link_cycle();
   uint64_t edges[kDies], stream_accepts[kDies];
+  int64_t credits[kDies];
   for (int d = 0; d < kDies; d++) {
     edges[d] = bench.fabric_edges[d];
     stream_accepts[d] = bench.tx[d][mh::kChStr].accepted;
+    credits[d] = bench.remote_credits(d, mh::kChMsg);
   }
   printf("  traffic for %llu link cycles\n", (unsigned long long)cycles);
   for (uint64_t n = 0; n < cycles; n += 1000) {
@@ -129,6 +356,15 @@ bool test_lowlat(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
   printf("  drain\n");
   if (!bench.drain(uint64_t(cf.number("drain", 20000)))) return false;
   size_t loaded_end = bench.latencies.size();
+  uint64_t end = bench.link_cycle();
+
+  // Follow each transmit queue through the window
+  PriorityReport priority[kDies];
+  for (int d = 0; d < kDies; d++) {
+    if (!check_priority(cfg, bench, d, first, loaded_end, start, end, credits[d], priority[d])) {
+      return false;
+    }
+  }
 
   // List the accept phases of the low-latency messages
   int64_t period = mh::lcm64(cfg.q[0], cfg.q[1]);
@@ -199,8 +435,8 @@ bool test_lowlat(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
   }
   printf("  uncontended latency as the data path steps give it at every phase\n");
 
-  // Hold every low-latency message to the uncontended latency plus one receiving fabric
-  // period per earlier message of its channel that still held the port
+  // Hold every low-latency message with no earlier message of its channel ahead of it at the
+  // port to the uncontended latency, and count the others, which only the priority check holds
   size_t exact[kDies] = {0, 0}, behind[kDies] = {0, 0}, most_ahead[kDies] = {0, 0};
   size_t late_count = 0;
   std::string late;
@@ -222,8 +458,6 @@ bool test_lowlat(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
       ahead++;
     }
 
-    Rat limit = expected;
-    for (size_t k = 0; k < ahead; k++) limit = limit + fabric_period;
     std::string what = std::string("die ") + kDieName[sender] + " to " + kDieName[receiver] +
                        " low-latency message " + std::to_string(s.id) + " accepted at t=" +
                        s.accept.str() + ", valid after t=" + s.visible.str() + ": latency " +
@@ -236,32 +470,49 @@ bool test_lowlat(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
       late_count++;
       continue;
     }
-    if (ahead > 0 && limit < s.latency) {
-      if (late.empty()) {
-        late = what + ", behind " + std::to_string(ahead) + " earlier messages, limit " +
-               limit.str();
-        show_ahead(bench, first, i);
-      }
-      late_count++;
-      continue;
-    }
     if (ahead == 0) {
       exact[receiver]++;
-    } else {
+    } else if (priority[sender].failed.count(s.id) == 0) {
       behind[receiver]++;
       if (most_ahead[receiver] < ahead) most_ahead[receiver] = ahead;
     }
   }
 
-  // Report each direction, then fail on the first late message
+  // Report each direction, then fail on a late message or a body short of the priority
   size_t exact_total = exact[0] + exact[1], behind_total = behind[0] + behind[1];
+  size_t short_total = 0, short_messages = 0;
+  std::string short_first;
   for (int d = 0; d < kDies; d++) {
+    const PriorityReport &r = priority[1 - d];
     printf("  die %s to %s: %zu low-latency messages at the uncontended latency, %zu behind up "
-           "to %zu earlier messages within their limit\n",
+           "to %zu earlier messages at the port\n",
            kDieName[1 - d], kDieName[d], exact[d], behind[d], most_ahead[d]);
+    printf("  die %s to %s: %zu flit bodies with a low-latency beat sendable, %zu of them with "
+           "earlier message beats ahead, %zu short of the priority\n",
+           kDieName[1 - d], kDieName[d], r.bodies, r.behind, r.failures);
+    printf("  die %s to %s: %zu low-latency messages queued with no beat sendable, %zu link "
+           "cycles without a new flit while message beats were sendable, %lld remote credits "
+           "or more\n",
+           kDieName[1 - d], kDieName[d], r.crowded.size(), r.stalls,
+           (long long)r.fewest_credits);
+    printf("  die %s to %s: not checked, %zu bodies after such a cycle and %zu that the credit "
+           "timing decides\n",
+           kDieName[1 - d], kDieName[d], r.after_stall, r.undecided);
+    short_total += r.failures;
+    short_messages += r.failed.size();
+    if (short_first.empty()) short_first = r.first_failure;
   }
+  std::string failures;
   if (late_count > 0) {
-    bench.fail(std::to_string(late_count) + " low-latency messages late, first: " + late);
+    failures = std::to_string(late_count) + " low-latency messages late, first: " + late;
+  }
+  if (short_total > 0) {
+    if (!failures.empty()) failures += "\n  and ";
+    failures += std::to_string(short_total) + " flit bodies short of the priority of " +
+                std::to_string(short_messages) + " low-latency messages, first: " + short_first;
+  }
+  if (!failures.empty()) {
+    bench.fail(failures);
     return false;
   }
 
