@@ -272,7 +272,6 @@ minutes of compiling.
 | Synthesis figures per unit | The per-unit table comes from revision b921e63, not the present RTL. |
 | Two-die netlist test | `make gate`'s two-die testbench passed on the netlist of revision b921e63 and has not been run on the present one. |
 | Recovery stalls | A flit whose NAK is corrupted too waits for the replay timeout, which stalled the ports of die B for up to 281 link cycles in `top_ratio_change_replay_s2050` (`make test`). No figure of the specification bounds such a stall. The ratio-change tests report it apart from the change's own stall, as the Ratio change section of the specification describes. |
-| Low-latency message behind a backed-up message queue | `top_lowlat_behind_heavy_1to1` fails (`make test`, listed known issue). At 1/1 with ordinary four-beat messages at 60% of the fabric edges, 3 of 2,929 low-latency messages arrive one link cycle later than the uncontended latency plus one fabric period per earlier message ahead of them at the port. The arbitration formula of the specification leaves need at zero while the message has no beat among the first seven sendable message beats, so the message misses the first flit body built after it reaches the transmit queue, which the latency rule of the Arbitration section assumes. In the first failing instance the wire shows what the formula gives: three beats of earlier messages, then seven beats that end them and start the low-latency message, then its last two beats. The specification's two statements disagree here, and the fix belongs in the specification. |
 | Crossing cover task at 1/4 | `mh_xing/r1_4_cover` does not reach `c_sync_restart` and `c_fab_reset_read` within depth 60 (nor 100), and is listed in `formal/known_issues`. The 1/1, 3/4 and 7/8 cover tasks reach both. |
 | `make formal` time | The crossing proof takes about 11 minutes at four jobs, most of it in the race task at 1/2 and 1/1 (depth 40). |
 | Bring-up assumptions | The quiet window assumes in-order delivery, a PHY delay of at most 32 link cycles, and held words delivered within that delay after link-up (the specification, section Bring-up). Each bring-up takes 128 link cycles longer. |
