@@ -123,16 +123,16 @@ Arbitration
        ``top_lowlat_exact_8_31``, ``top_lowlat_exact_31_32_8_31``
      - ``c_low_latency_pass``
    * - Low-latency message behind earlier messages of its channel
-     - ``top_lowlat_behind_7_8``, ``top_lowlat_behind_heavy_1to1`` (listed
-       known issue)
+     - ``top_lowlat_behind_7_8``, ``top_lowlat_behind_heavy_1to1``
      - ``c_low_latency_pass``
 
-The ``lowlat`` tests hold every low-latency message to an exact figure rather
-than to the uncontended bound, because at 1/1 a message that loses the pass
-arrives one link cycle late and still meets the bound. Both dies send
-four-beat messages next to four-beat stream transfers at full rate, with
-weights 1 and 15. Without the pass the packer then has three free slots for
-the message and sends its last beat one flit later.
+The ``lowlat`` tests hold every low-latency message with no earlier message
+of its channel ahead of it to an exact figure rather than to the uncontended
+bound, because at 1/1 a message that loses the pass arrives one link cycle
+late and still meets the bound. Both dies send four-beat messages next to
+four-beat stream transfers at full rate, with weights 1 and 15. Without the
+pass the packer then has three free slots for the message and sends its last
+beat one flit later.
 
 After the loaded window the test drains the link and sends two uncontended
 messages from every accept phase (modulo the least common multiple of the two
@@ -141,26 +141,38 @@ latency, below 8T + T_fabB, and equal to the figure that the steps of the
 specification's Data path timing give: the transmit queue written at the
 first link edge at or after F + T, the receive buffer written 4 + D link
 edges later, and the message valid from the first fabric edge of the
-receiving die at or after the second link edge after that write. Every
+receiving die at or after the second link edge after that write. A
 low-latency message of the loaded window with latency L and uncontended
-latency U at its phase must then meet the following rule, where k counts the
-earlier messages of its channel that the receiving port took after the
-message's uncontended time (accept + D + U):
+latency U at its phase must then have L = U when no earlier message of its
+channel was taken at the receiving port after the message's uncontended time
+(accept + D + U). The message consumers are always ready, so a message valid
+after fabric edge E is taken at E + T_fabB.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
+A low-latency message behind earlier messages of its channel is held to no
+latency figure. Instead the tests follow each transmit queue from the messages
+that the sending port accepted. A message is queued from the first link edge
+at or after its accept time plus T, the flit body built in the link cycle that
+this edge starts leaves as the word two link edges later, and a credit return
+counts from the far die's check stage, D + 2 link edges after its word. Every
+flit body built while a low-latency message has a beat among the a0 sendable
+message beats must carry message beats at least up to the last such beat,
+which the tests read from fmt of the new flit's header. A flit with more
+message beats than the queue can send, or with an end mark that does not fall
+on a message end, fails the test too, because the queue that the test follows
+is then not the one that the packer saw.
 
-   * - Case
-     - Rule
-   * - k = 0
-     - L = U
-   * - k > 0
-     - L <= U + k T_fabB
+Two kinds of flit body are counted and not checked, because the specification
+gives no exact figure for them. After a link cycle without a new flit while
+message beats were sendable, the next body may have been held by the link
+layer. A body whose sendable beats change when credits returned in the last
+two link cycles are left out depends on the cycle in which the packer first
+uses a credit. The tests fail when fewer messages than ``min_lowlat`` (no
+earlier message at the port) or ``min_behind`` (at least one) were seen.
 
-The message consumers are always ready, so a message valid after fabric edge
-E is taken at E + T_fabB. The tests fail when fewer messages than
-``min_lowlat`` (k = 0) or ``min_behind`` (k > 0) were seen.
+In the six ``top_lowlat_exact_*`` and ``top_lowlat_behind_*`` cases of
+``make test``, the sending die held 7 or more remote message credits at every
+flit body and no body went unchecked, so the credit stop of a0 and a body held
+by the link layer are not exercised.
 
 At 8/31 on both dies, a message one flit late is seen late only at the accept
 phases where a receiving fabric edge falls in the link cycle that the flit
@@ -169,7 +181,8 @@ therefore runs at sync phases 7 and 5, where about half the phases show it.
 You can check that a case depends on the pass by adding ``ll_enable_a = 0``
 and ``ll_enable_b = 0`` to a copy, which clears LL_EN while the bench still
 sends and checks the class. Each of the four ``top_lowlat_exact_*`` cases then
-fails.
+fails, and the two ``top_lowlat_behind_*`` cases fail on flit bodies short of
+the priority as well as on late messages.
 
 
 Link protocol
