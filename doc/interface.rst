@@ -1009,12 +1009,12 @@ load it sees the uncontended latency of Data path timing.
 
 The class does not pass earlier messages of the message channel. While seven
 or more beats of earlier messages are sendable ahead of a low-latency message,
-or its start waits for a remote credit, it has no beat among the a0 sendable
-beats and need is 0. The earlier messages then move at the share that d, a1
-and the credits give them, and the receiving port presents one message per
-fabric edge. A low-latency message behind earlier messages of its channel is
-therefore held to no latency bound, only to the priority above and to the
-order of its channel.
+or a0 stops before it for want of a remote credit, it has no beat among the a0
+sendable beats and adds nothing to need. The earlier messages then move at the
+share that d, a1 and the credits give them, and the receiving port presents
+one message per fabric edge. A low-latency message behind earlier messages of
+its channel is therefore held to no latency bound, only to the priority above
+and to the order of its channel.
 
 
 Ratio change
