@@ -978,8 +978,8 @@ transmit queues. A channel may continue a message it has started, and may
 start a new message only while it holds a remote credit. Slots are shared by
 weighted round robin at beat granularity with the weights of the WEIGHTS
 register, and the arbitration is work-conserving, so a slot stays empty only
-when neither channel can fill it. The weights w0 (message) and w1 (stream) are
-taken one link cycle after they are written, and a weight of 0 counts as 1.
+when neither channel can fill it. The weights w0 (message) and w1 (stream)
+take effect as given in Configuration writes, and a weight of 0 counts as 1.
 
 The packer keeps a signed balance B, zero after reset. For each flit body, a0
 and a1 are the beats each channel can send. They are its queued beats up to
@@ -1131,6 +1131,14 @@ keeps the ratio that the clocks run. The pending change is lost with the
 register file, so you must apply it again after the reset. No message is lost
 by this stop, because the change has already drained the crossings.
 
+A fabric-domain reset does not cancel a pending ratio change. The stopped
+crossings count as drained, so the sequencer strobes ``o_ratio_load`` at the
+next boundary at which it may load, whether or not the fabric reset has ended.
+RATIO_PEND then clears and IRQ_STATUS.RATIO_DONE is set. The crossings restart
+at the new ratio as after any fabric reset, and XING_RUN stays 0 until they
+do. The fabric reset loses the messages in the crossings as it does at any
+other time.
+
 After a reset of either domain, the register crossing stays closed until the
 other domain has echoed six flips of a flush bit, so no request from before the
 reset is ever executed. An access that starts after the register file's link
@@ -1157,7 +1165,9 @@ cut short by an APB reset may or may not have been performed.
 
 The access types are RO (read-only), RW (read and write), W1C (a 1 written to
 a bit clears it, a 0 leaves it) and WO (a 1 written to the bit acts once, and
-the bit reads as 0). A register with a WO field is not read-only. A reset value
+the bit reads as 0). A register with a WO field is not read-only. Bits that the
+table below does not list read as 0 in every register. A write to such a bit is
+ignored, and it does not end with PSLVERR unless the register is read-only. A reset value
 of live means that the field follows the hardware state and has no reset value
 of its own. The counters at 0x100 to 0x134 are 32-bit event counters that
 saturate at 0xFFFFFFFF, and a write loads the counter. The C header
@@ -1384,7 +1394,7 @@ the configuration registers.
      - ERR
      - W1C
      - 0
-     - An error was reported (see ERR_STATUS)
+     - An event set an ERR_STATUS bit, even one that was already set
    * -
      -
      - [1]
@@ -1622,10 +1632,59 @@ the configuration registers.
      - CNT_REPLAY_LIMIT
      - RW
      - 0
-     - Times the replay limit was exceeded
+     - Replays that exceeded REPLAY_LIMIT and requested a retrain, counting
+       requests in consecutive link cycles once
 
 ``o_irq`` is high one link cycle after any bit is set in both IRQ_STATUS and
 IRQ_ENABLE.
+
+STATUS.LINK_STATE reads DOWN after a link-domain reset. With LINK_EN at its
+reset value, it moves to WAIT_UP 65 link cycles after the link logic leaves
+reset, once ``o_phy_link_en`` has been low for its minimum time.
+
+Configuration writes
+~~~~~~~~~~~~~~~~~~~~
+
+The register file executes a write in one link cycle, and the register holds
+the new value from the next link cycle, W. The new value takes effect as
+follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Field
+     - Takes effect
+   * - CTRL.LINK_EN
+     - In W. After a clear, LINK_STATE reads DOWN and ``o_phy_link_en`` is
+       low from the link cycle after W.
+   * - CTRL.RETRAIN
+     - As a request in W only, which acts in the states listed in Retrain.
+   * - CTRL.CH_EN
+     - At the transmit port. Each receive-crossing slot carries the value to
+       the fabric side, so ready follows it after the first fabric edge at
+       least 2 link cycles after the start of W, while the crossings run. A
+       message accepted up to that edge is sent. The receive port is not
+       affected.
+   * - CTRL.LL_EN, LL_CLASS
+     - For every flit body built from W on, including the messages already
+       queued.
+   * - WEIGHTS
+     - For every flit body built from the link cycle after W on.
+   * - REPLAY_TIMEOUT
+     - In W, against the timer that is already running. The write does not
+       restart the timer, so a flit that has already waited the new value
+       times out in W.
+   * - REPLAY_LIMIT
+     - In W, against the count of NAK and timeout replays since the ack last
+       advanced. The write does not clear the count, so if the count has
+       already reached the new value, the next such replay starts a retrain.
+   * - IRQ_ENABLE
+     - ``o_irq`` follows from the link cycle after W.
+   * - PROBE_CTRL
+     - An arm acts in W, with the CHANNEL and CLASS of the same write. A write
+       without ARM changes the value that PROBE_CTRL reads, but the probe keeps
+       the channel and class of its last arm until it is armed again.
 
 
 Latency probe
@@ -1690,6 +1749,9 @@ Errors
      - taken as an end without TLAST
      - nothing
 
+Every error that sets an ERR_STATUS bit also sets IRQ_STATUS.ERR, and a
+refused ratio request is no exception.
+
 
 Simultaneous events
 -------------------
@@ -1724,9 +1786,47 @@ Resets).
      - One replay starts, from the NAK's ack + 1. It counts as a NAK replay,
        so CNT_REPLAY and CNT_NAK_RCVD count it, CNT_TIMEOUT does not, and it
        counts once towards REPLAY_LIMIT.
+   * - replay timer reaching REPLAY_TIMEOUT, and an ack that advances acked
+     - No replay starts and CNT_TIMEOUT does not count. The timer restarts
+       from 0 for the new oldest flit, and the count towards REPLAY_LIMIT is
+       cleared.
    * - software retrain, PHY link drop, protocol error, replay limit
      - One retrain, counted once in CNT_RETRAIN. Each error is still reported
        as in Errors.
+   * - INIT with cleaned = 0 received while active, and any retrain cause
+       above
+     - The retrain wins. The link goes to RETRAIN, not INIT, so
+       ``o_phy_link_en`` drops for 64 link cycles, and CNT_RETRAIN counts
+       one retrain.
+   * - LINK_EN cleared, and a retrain cause, RETRAIN = 1 in the same write or
+       an INIT restart
+     - The link goes to DOWN. CNT_RETRAIN does not count, and a protocol
+       error or a replay limit is still reported as in Errors. RETRAIN = 1
+       written together with LINK_EN = 1 while the link is DOWN is ignored
+       as well.
+   * - shadow ratio write or apply, and the link cycle after the
+       ``o_ratio_load`` strobe of the pending change
+     - The change completes, so RATIO_PEND clears and IRQ_STATUS.RATIO_DONE is
+       set. The write is refused as one that came while a change was pending,
+       with RATIO_ERR.BUSY, ERR_STATUS.RATIO and IRQ_STATUS.ERR set. Repeat it
+       once RATIO_PEND reads 0.
+   * - PROBE_CTRL write with ARM set, and a probe event of the old arm (a
+       marker accepted, sent, received or presented, or a done bit rising)
+     - The arm wins. The event is discarded, and both done bits stay 0 until
+       the new marker has been measured. A message that the link side takes
+       from the transmit crossing, or receives, in the link cycle of the arm is
+       not a marker, so the next one of the chosen channel and class is.
+   * - sync error, and a link-domain reset request
+     - Both act. A sync error before the link logic enters reset is counted,
+       but the reset then clears CNT_SYNC_ERR and ERR_STATUS.SYNC with the
+       rest of the register file, so only a read that completes before that
+       shows it. While the link logic is in reset no sync error is detected,
+       and afterwards the sequencer locks on the first sync pulse.
+   * - sync error, and the restart of the crossings after a fabric reset
+     - The sync error is handled as at any other time (see Clocks, ratios and
+       the sync pulse), and the restart is abandoned. The crossings start
+       again from a stop, with a new priming lap, at a boundary after the
+       relock.
    * - a hardware event and a write-one-to-clear of the same status bit
      - The bit stays set.
    * - an event counter written by APB and its event
