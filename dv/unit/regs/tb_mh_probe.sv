@@ -407,6 +407,134 @@ module tb_mh_probe;
     tests++;
   endtask
 
+  // Arm one or both dies for the cycle that starts now
+  task automatic arm_now(input logic [DIES-1:0] dies);
+    arm = dies;
+    wait_cycles(1);
+    arm = '0;
+  endtask
+
+  // Link cycle of the transmit read for the first fabric edge of die A at or after a cycle
+  function automatic int read_from(input int cycle);
+    int index;
+    index = edge_from(DIE_A, longint'(cycle), 1);
+    if (index < 0) return -1;
+    return int'(-floor_div(-edges[DIE_A][index].num, edges[DIE_A][index].den));
+  endfunction
+
+  // Link cycle of the receive write for the first fabric edge of die B after a cycle
+  function automatic int write_from(input int cycle);
+    int index;
+    index = edge_from(DIE_B, longint'(cycle) + 2, 0);
+    if (index < 0) return -1;
+    return int'(floor_div(edges[DIE_B][index].num, edges[DIE_B][index].den)) - 2;
+  endfunction
+
+  // Plan a marker that completes both halves, with its reads and writes on fabric edges
+  task automatic plan_marker(input int from, input bit marker, output int read_cycle,
+                             output int write_cycle);
+    read_cycle  = read_from(from);
+    write_cycle = write_from(read_cycle + 4);
+    if (read_cycle < 0 || write_cycle < 0) begin
+      fail("no fabric edge left for the marker");
+      return;
+    end
+    add_event(DIE_A, read_cycle, "accept", marker);
+    add_event(DIE_A, read_cycle + 2, "take", marker);
+    add_event(DIE_B, read_cycle, "rx_accept", marker);
+    add_event(DIE_B, write_cycle, "rx_write", marker);
+  endtask
+
+  // Expect the done bits of die A's transmit half and die B's receive half
+  task automatic expect_done(input bit expected, input string what);
+    if (tx_done[DIE_A] !== expected || rx_done[DIE_B] !== expected) begin
+      fail($sformatf("%s: tx done %0b, rx done %0b, expected %0b", what, tx_done[DIE_A],
+                     rx_done[DIE_B], expected));
+    end
+  endtask
+
+  // An arm against events of the old arm in its own cycle, and field changes while armed
+  task automatic run_arm_corners();
+    int read_cycle;
+    int write_cycle;
+    int decoy_cycle;
+    int tx_rise;
+    int rx_rise;
+    logic [CLASS_BITS-1:0] armed_class;
+
+    $display("phase: arm against events in the same cycle");
+    channel      = 1'b0;
+    marker_class = 3'd5;
+    arm_now('1);
+
+    // Time a marker without any arm in its way
+    plan_marker(int'(cyc) + 4, 1'b1, read_cycle, write_cycle);
+    tx_rise = -1;
+    rx_rise = -1;
+    while (cyc < write_cycle + DONE_WAIT) begin
+      wait_cycles(1);
+      if (tx_rise < 0 && tx_done[DIE_A]) tx_rise = int'(cyc) - read_cycle;
+      if (rx_rise < 0 && rx_done[DIE_B]) rx_rise = int'(cyc) - write_cycle;
+    end
+    $display("  done bits rise %0d cycles after the read and %0d after the write", tx_rise,
+             rx_rise);
+    if (tx_rise < 0 || rx_rise < 0) fail("the timing marker was never measured");
+
+    // Arm again in the cycle whose edge would raise each done bit
+    arm_now('1);
+    plan_marker(int'(cyc) + 4, 1'b1, read_cycle, write_cycle);
+    while (cyc < write_cycle + DONE_WAIT) begin
+      arm[DIE_A] = (int'(cyc) == read_cycle + tx_rise - 1);
+      arm[DIE_B] = (int'(cyc) == write_cycle + rx_rise - 1);
+      wait_cycles(1);
+    end
+    arm = '0;
+    expect_done(1'b0, "done bit rising in the arm cycle");
+
+    // Acceptance and arrival in the arm cycle are not the marker, the next message is
+    decoy_cycle = read_from(int'(cyc) + 4);
+    write_cycle = write_from(decoy_cycle + 4);
+    add_event(DIE_A, decoy_cycle, "accept", 1'b1);
+    add_event(DIE_B, decoy_cycle, "rx_accept", 1'b1);
+    add_event(DIE_A, decoy_cycle + 2, "take", 1'b1);
+    add_event(DIE_B, write_cycle, "rx_write", 1'b1);
+    wait_until(decoy_cycle);
+    arm_now('1);
+    wait_until(write_cycle + DONE_WAIT);
+    expect_done(1'b0, "marker taken in the arm cycle");
+    plan_marker(int'(cyc) + 4, 1'b1, read_cycle, write_cycle);
+    wait_until(write_cycle + DONE_WAIT);
+    expect_done(1'b1, "first marker after the arm");
+
+    // Change CHANNEL and CLASS without an arm. Events that match only the new fields are
+    // ignored, and a message of the armed channel and class is still the marker.
+    $display("phase: channel and class changed while armed");
+    armed_class  = 3'd2;
+    marker_class = armed_class;
+    channel      = 1'b1;
+    arm_now('1);
+    channel      = 1'b0;
+    marker_class = armed_class - 1'b1;
+    plan_marker(int'(cyc) + 4, 1'b1, read_cycle, write_cycle);
+    wait_until(write_cycle + DONE_WAIT);
+    expect_done(1'b0, "events of the new channel and class");
+    channel     = 1'b1;
+    decoy_cycle = read_from(int'(cyc) + 4);
+    read_cycle  = read_from(decoy_cycle + 1);
+    write_cycle = write_from(read_cycle + 4);
+    add_event(DIE_A, decoy_cycle, "accept", 1'b1);
+    add_event(DIE_A, read_cycle, "accept", 1'b0);
+    add_event(DIE_A, read_cycle + 3, "take", 1'b0);
+    add_event(DIE_B, read_cycle, "rx_accept", 1'b0);
+    add_event(DIE_B, write_cycle, "rx_write", 1'b0);
+    wait_until(write_cycle + DONE_WAIT);
+    expect_done(1'b1, "message of the armed channel and class");
+    if (tx_time[DIE_A][TIME_BITS-1:FRAC_BITS] != STAMP_BITS'(4)) begin
+      fail($sformatf("PROBE_TX measured %0d whole cycles, expected 4 from the armed class",
+                     tx_time[DIE_A][TIME_BITS-1:FRAC_BITS]));
+    end
+  endtask
+
   function automatic int unsigned ratio_index(input int unsigned p, input int unsigned q);
     foreach (ratios[index]) begin
       if (ratios[index].p == p && ratios[index].q == q) return index;
@@ -443,7 +571,7 @@ module tb_mh_probe;
 
     $display("phase: markers from die A to die B");
     cursor = '{default: 0};
-    while (cyc + 200 < CYCLES && errors < 20) begin
+    while (cyc + 1000 < CYCLES && errors < 20) begin
       run_one();
       if (tests % 4000 == 0 && tests != 0) $display("  %0d markers, %0d errors", tests, errors);
     end
@@ -466,6 +594,7 @@ module tb_mh_probe;
     $display("  late transmit reads %0d, edges after a ratio change %0d sent, %0d received",
              late_reads, changed_tx, changed_rx);
     $display("  worst PROBE_TX + PROBE_RX below the latency: %0.4f link cycles", worst_error);
+    run_arm_corners();
     if (ratio_seen_a != ratios.size()) fail("not every ratio was measured on the transmit side");
     if (late_reads == 0 || changed_tx == 0 || changed_rx == 0) fail("a corner was not reached");
     if (errors == 0) $display("PASS");

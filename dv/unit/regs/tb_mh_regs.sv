@@ -546,6 +546,83 @@ module tb_mh_regs;
     expect_read(ERR_STATUS, 32'h0, '1);
   endtask
 
+  // Pulse the switch-done input in the link cycle that executes the next write to the
+  // shadow ratio (0) or to apply (1)
+  task automatic switch_at_write(input bit apply);
+    int unsigned waited;
+    waited = 0;
+    forever begin
+      @(negedge lnk_clk);
+      if (u_dut.u_file.wr &&
+          (apply ? u_dut.u_file.sel_ratio_apply : u_dut.u_file.sel_ratio_shadow)) begin
+        break;
+      end
+      waited++;
+      if (waited > ACCESS_LIMIT) begin
+        fail("no ratio write reached the link domain");
+        return;
+      end
+    end
+    switch_done = 1'b1;
+    @(negedge lnk_clk);
+    switch_done = 1'b0;
+  endtask
+
+  // A ratio write in the cycle that completes the pending change is refused as busy, and a
+  // refused request raises the error interrupt
+  task automatic check_switch_meets_write();
+    $display("phase: ratio write in the cycle that completes a change");
+    write_ok(RATIO_ERR, '1);
+    write_ok(ERR_STATUS, '1);
+    write_ok(IRQ_STATUS, '1);
+    write_ok(RATIO_SHADOW, 32'h0000_0807);
+    write_ok(RATIO_APPLY, 32'h1);
+    expect_read(RATIO_PENDING, 32'h8000_0807, '1);
+    fork
+      write_ok(RATIO_SHADOW, 32'h0000_0403);
+      switch_at_write(1'b0);
+    join
+    $display("  shadow write met the switch");
+    expect_read(RATIO_PENDING, 32'h0000_0807, '1);
+    expect_read(STATUS, 32'h0, 32'h80);
+    expect_read(RATIO_SHADOW, 32'h0000_0807, '1);
+    expect_read(RATIO_ERR, 32'h2, '1);
+    expect_read(ERR_STATUS, 32'h10, '1);
+    expect_read(IRQ_STATUS, 32'h9, '1);
+
+    write_ok(RATIO_ERR, '1);
+    write_ok(ERR_STATUS, '1);
+    write_ok(IRQ_STATUS, '1);
+    write_ok(RATIO_SHADOW, 32'h0000_0403);
+    write_ok(RATIO_APPLY, 32'h1);
+    expect_read(RATIO_PENDING, 32'h8000_0403, '1);
+    fork
+      write_ok(RATIO_APPLY, 32'h1);
+      switch_at_write(1'b1);
+    join
+    $display("  apply met the switch");
+    expect_read(RATIO_PENDING, 32'h0000_0403, '1);
+    expect_read(RATIO_ERR, 32'h2, '1);
+    expect_read(ERR_STATUS, 32'h10, '1);
+    expect_read(IRQ_STATUS, 32'h9, '1);
+    link_cycles(4);
+    if (pend_valid) fail("a refused apply left a change pending");
+
+    // An invalid ratio raises the error interrupt too
+    write_ok(RATIO_ERR, '1);
+    write_ok(ERR_STATUS, '1);
+    write_ok(IRQ_STATUS, '1);
+    write_ok(RATIO_SHADOW, 32'h0000_0800);
+    write_ok(RATIO_APPLY, 32'h1);
+    expect_read(RATIO_ERR, 32'h1, '1);
+    expect_read(ERR_STATUS, 32'h10, '1);
+    expect_read(IRQ_STATUS, 32'h1, '1);
+    write_ok(RATIO_ERR, '1);
+    write_ok(ERR_STATUS, '1);
+    write_ok(IRQ_STATUS, '1);
+    write_ok(RATIO_SHADOW, 32'h0000_0101);
+  endtask
+
   // Random events against expected counts, then saturation
   task automatic check_counters();
     longint unsigned expected[COUNTERS];
@@ -1205,6 +1282,7 @@ module tb_mh_regs;
     check_set_and_clear();
     check_probe();
     check_ratio_busy();
+    check_switch_meets_write();
     apb_half = 1000;
     check_ratios();
     apb_half = 5000;
