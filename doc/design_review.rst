@@ -49,7 +49,12 @@ severity, the fix that the design carries, and the test or run that covers it.
        link domain.
      - low
      - Each local credit counter sits on the side that spends it.
-     - local-credit assertions in ``mh_chan`` and ``mh_unpack``
+     - ``a_txq_credit_max``, ``a_txq_no_overspend`` and ``a_rxo_credit`` in
+       ``mh_chan``, ``a_deliver_credit`` and ``a_credit_bound`` in
+       ``mh_unpack``, and ``a_txq_credit_max`` and ``a_rxo_credit_max`` in
+       ``mh_d2d``, which run in every ``top_*`` test of ``dv/tests/list``,
+       among them ``top_throughput_7_8_d8``, ``top_blocked_msg`` and
+       ``top_reset_full_fabric_7_8``
    * - R6
      - A die leaving reset D + 3 cycles after the other never saw an INIT
        showing that it had been seen, so bring-up hung. One corrupted INIT did
@@ -156,10 +161,12 @@ severity, the fix that the design carries, and the test or run that covers it.
      - ``unit_regs`` (each reset alone after an odd and an even number of
        accesses, double resets), ``top_reset_apb_odd_7_8``,
        ``top_reset_apb_even_1_4``, ``top_reset_link_odd_7_8``,
-       ``top_reset_link_even_20_7_8``, and the register crossing model of
-       ``make model`` (safety with one reset of each side and two accesses,
-       progress within 56 rounds after one reset of either side), which finds
-       no error at six flush steps and finds the stale echo at four
+       ``top_reset_link_even_20_7_8``, and the register crossing model
+       ``dv/unit/regs/mh_regs_handshake.m``, which ``make model`` runs through
+       ``dv/unit/regs/run_model.sh`` (safety with one reset of each side and
+       two accesses, progress within 56 rounds after one reset of either
+       side), and which finds no error at six flush steps and finds the stale
+       echo at four
    * - S6
      - After a sync pulse one cycle late, draining on the old phase wrote and
        read slots less than a link period apart, so messages were duplicated,
