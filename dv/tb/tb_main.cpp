@@ -918,7 +918,8 @@ int main(int argc, char **argv) {
       "resume",        "sync_die",      "sync_fault",    "fault_after",    "warm_up",
       "stall_corrupt_rate", "stall_naks", "stall_hold",  "drop_length",    "pairs",
       "split_both",    "probe_senders", "retrain_cause", "retrain_die",   "retrain_after",
-      "reset_accesses", "phy_hold",      "sweep",         "active_at_reset"};
+      "reset_accesses", "phy_hold",      "sweep",         "active_at_reset", "target_die",
+      "clear_after",   "delays"};
   for (const auto &item : cf.items) {
     bool known = item.first.find('.') != std::string::npos;
     for (const char *key : kKeys) known = known || item.first == key;
@@ -999,6 +1000,10 @@ int main(int argc, char **argv) {
     ok = tb::test_held_words(cf, cfg, bench);
   } else if (test == "nak_timeout") {
     ok = tb::test_nak_timeout(cf, cfg, bench);
+  } else if (test == "link_en_clear") {
+    ok = tb::test_link_en_clear(cf, cfg, bench);
+  } else if (test == "fabric_reset_ratio") {
+    ok = tb::test_fabric_reset_ratio(cf, cfg, bench);
   } else {
     bench.fail("unknown test kind " + test);
   }

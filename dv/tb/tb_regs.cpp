@@ -3,8 +3,12 @@
 #include "tb_regs.h"
 
 #include <cstdio>
+#include <sstream>
+#include <utility>
+#include <vector>
 
 #include "mh_d2d_regs.h"
+#include "tb_case.h"
 
 namespace tb {
 
@@ -17,6 +21,34 @@ std::string hex(uint32_t v) {
 }
 
 std::string die_name(int die) { return die == 0 ? "die A" : "die B"; }
+
+bool expect_field(Bench &bench, int die, const char *what, uint32_t seen, uint32_t expected) {
+  if (seen == expected) return true;
+  bench.fail(die_name(die) + " " + what + " is " + std::to_string(seen) + ", expected " +
+             std::to_string(expected));
+  return false;
+}
+
+uint32_t link_state(uint32_t status) {
+  return (status & MH_STATUS_LINK_STATE_MASK) >> MH_STATUS_LINK_STATE_SHIFT;
+}
+
+// Expect every message delivered once and none lost
+bool nothing_lost(Bench &bench) {
+  for (int d = 0; d < kDies; d++) {
+    for (int ch = 0; ch < mh::kChannels; ch++) {
+      const mh::ChannelModel &m = bench.model[d][ch];
+      printf("  %s %s: %llu sent, %llu delivered, %llu lost\n", die_name(d).c_str(),
+             kChannelName[ch], (unsigned long long)m.accepted(),
+             (unsigned long long)m.delivered(), (unsigned long long)m.lost());
+      if (m.lost() != 0 || m.delivered() != m.accepted()) {
+        bench.fail(die_name(d) + " " + kChannelName[ch] + " lost or repeated messages");
+        return false;
+      }
+    }
+  }
+  return true;
+}
 
 }  // namespace
 
@@ -129,6 +161,163 @@ bool check_remote_credits(Bench &bench, int die) {
     return false;
   }
   return true;
+}
+
+// Clear LINK_EN with RETRAIN set in the same write, then set it again with RETRAIN set while
+// the link is down. Neither write counts a retrain on the die that was written.
+bool test_link_en_clear(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
+  (void)cfg;
+  int die = cf.get("target_die", "a") == "b" ? 1 : 0;
+  if (!bring_up(bench) || !apply_traffic(cf, bench)) return false;
+  if (!bench.run_cycles(uint64_t(cf.number("clear_after", 1500)))) return false;
+  bench.strict_nul_seq = false;
+
+  // Clear LINK_EN and request a retrain in one write
+  uint32_t ctrl = 0;
+  uint32_t status = 0;
+  uint32_t retrains = 0;
+  if (!read_reg(bench, die, MH_REG_CTRL, ctrl)) return false;
+  uint32_t cleared = (ctrl & ~MH_CTRL_LINK_EN_MASK) | MH_CTRL_RETRAIN_MASK;
+  printf("  %s CTRL 0x%08x written at link cycle %llu\n", die_name(die).c_str(), cleared,
+         (unsigned long long)bench.link_cycle());
+  if (!write_reg(bench, die, MH_REG_CTRL, cleared)) return false;
+  if (!bench.run_cycles(200)) return false;
+  if (!read_reg(bench, die, MH_REG_STATUS, status)) return false;
+  if (!expect_field(bench, die, "STATUS.LINK_STATE", link_state(status), MH_LINK_DOWN)) {
+    return false;
+  }
+  if (bench.phy_link_en(die)) {
+    bench.fail(die_name(die) + " o_phy_link_en is high with LINK_EN clear");
+    return false;
+  }
+  if (!read_reg(bench, die, MH_REG_CNT_RETRAIN, retrains)) return false;
+  printf("  %s CNT_RETRAIN %u after the clear\n", die_name(die).c_str(), retrains);
+  if (!expect_field(bench, die, "CNT_RETRAIN", retrains, 0)) return false;
+
+  // Set LINK_EN again with RETRAIN, which the DOWN state ignores
+  uint32_t enabled = (ctrl | MH_CTRL_LINK_EN_MASK) | MH_CTRL_RETRAIN_MASK;
+  printf("  %s CTRL 0x%08x written at link cycle %llu\n", die_name(die).c_str(), enabled,
+         (unsigned long long)bench.link_cycle());
+  if (!write_reg(bench, die, MH_REG_CTRL, enabled)) return false;
+  auto back = [&] { return bench.link_active(); };
+  if (!bench.run_until(back, 5000, "both dies to go active again")) return false;
+  printf("  link active again at link cycle %llu\n", (unsigned long long)bench.link_cycle());
+  if (!bench.run_cycles(uint64_t(cf.number("cycles", 3000)))) return false;
+  if (!read_reg(bench, die, MH_REG_CNT_RETRAIN, retrains)) return false;
+  printf("  %s CNT_RETRAIN %u at the end\n", die_name(die).c_str(), retrains);
+  if (!expect_field(bench, die, "CNT_RETRAIN", retrains, 0)) return false;
+  if (!read_reg(bench, die, MH_REG_CTRL, ctrl)) return false;
+  if (!expect_field(bench, die, "CTRL", ctrl, enabled & ~MH_CTRL_RETRAIN_MASK)) return false;
+
+  printf("  drain\n");
+  if (!bench.drain(uint64_t(cf.number("drain", 20000)))) return false;
+  return nothing_lost(bench);
+}
+
+// Start a fabric reset at a sweep of delays after a ratio apply, with the link idle. A change
+// that is pending when the reset starts must still load during the reset, and the crossings
+// must restart at the new ratio once the reset ends.
+bool test_fabric_reset_ratio(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
+  (void)cfg;
+  int die = cf.get("target_die", "a") == "b" ? 1 : 0;
+  std::vector<std::pair<int, int>> ratios;
+  std::stringstream list(cf.get("ratios", "1/2 7/8"));
+  std::string item;
+  while (list >> item) {
+    int p = 0, q = 0;
+    if (!parse_ratio(item, p, q)) {
+      bench.fail("bad ratio in the case file: " + item);
+      return false;
+    }
+    ratios.emplace_back(p, q);
+  }
+  int delays = int(cf.number("delays", 24));
+  uint64_t length = uint64_t(cf.number("reset_length", 400));
+  if (!bring_up(bench)) return false;
+
+  int pending_at_reset = 0;
+  for (int delay = 0; delay < delays; delay++) {
+    int p = ratios[size_t(delay) % ratios.size()].first;
+    int q = ratios[size_t(delay) % ratios.size()].second;
+    uint32_t value = 0;
+    if (!write_reg(bench, die, MH_REG_IRQ_STATUS, MH_IRQ_ALL_MASK)) return false;
+
+    // Queue the apply, then reset the fabric domain after the delay
+    uint64_t loads = bench.ratio_loads[die];
+    size_t first = bench.apb_results[die].size();
+    if (!bench.run_until([&] { return bench.apb_idle(die); }, 4000, "an idle APB")) return false;
+    bench.apb_queue(die, true, MH_REG_RATIO_SHADOW, MH_RATIO(p, q));
+    bench.apb_queue(die, true, MH_REG_RATIO_APPLY, MH_RATIO_APPLY_MASK);
+    auto applied = [&] { return bench.apb_results[die].size() >= first + 2; };
+    if (!bench.run_until(applied, 4000, "the ratio apply")) return false;
+    uint64_t apply_end = bench.apb_results[die][first + 1].end;
+    if (!bench.run_cycles(uint64_t(delay))) return false;
+    uint64_t reset_start = bench.link_cycle();
+    bench.reset(die, kFabric, length);
+    bool loaded_before = bench.ratio_loads[die] > loads;
+
+    // Expect a change still pending to load before the reset ends
+    auto load = [&] { return bench.ratio_loads[die] > loads; };
+    if (!bench.run_until(load, length, "the ratio load during the fabric reset")) return false;
+    uint64_t load_cycle = bench.ratio_load_cycle[die];
+    if (!loaded_before && !bench.in_reset(die, kFabric)) {
+      bench.fail("the ratio loaded only after the fabric reset ended");
+      return false;
+    }
+    if (!bench.run_cycles(2)) return false;
+    bool pending = !loaded_before && load_cycle > reset_start;
+    pending_at_reset += pending ? 1 : 0;
+    printf("  delay %d: %d/%d applied by link cycle %llu, fabric reset at %llu, load at %llu%s\n",
+           delay, p, q, (unsigned long long)apply_end, (unsigned long long)reset_start,
+           (unsigned long long)load_cycle, pending ? ", pending at the reset" : "");
+    if (!read_reg(bench, die, MH_REG_STATUS, value)) return false;
+    if (bench.in_reset(die, kFabric)) {
+      if (!expect_field(bench, die, "STATUS.RATIO_PEND during the fabric reset",
+                        (value & MH_STATUS_RATIO_PEND_MASK) != 0, 0) ||
+          !expect_field(bench, die, "STATUS.XING_RUN during the fabric reset",
+                        (value & MH_STATUS_XING_RUN_MASK) != 0, 0)) {
+        return false;
+      }
+    }
+    if (!read_reg(bench, die, MH_REG_IRQ_STATUS, value)) return false;
+    if (!expect_field(bench, die, "IRQ_STATUS.RATIO_DONE", (value & MH_IRQ_RATIO_DONE_MASK) != 0,
+                      1)) {
+      return false;
+    }
+
+    // Expect the crossings back at the new ratio after the reset
+    auto released = [&] { return !bench.in_reset(die, kFabric); };
+    if (!bench.run_until(released, length + 100, "the end of the fabric reset")) return false;
+    if (!bench.run_cycles(300)) return false;
+    if (!read_reg(bench, die, MH_REG_STATUS, value)) return false;
+    if (!expect_field(bench, die, "STATUS.XING_RUN after the fabric reset",
+                      (value & MH_STATUS_XING_RUN_MASK) != 0, 1) ||
+        !expect_field(bench, die, "STATUS.RATIO_PEND after the fabric reset",
+                      (value & MH_STATUS_RATIO_PEND_MASK) != 0, 0)) {
+      return false;
+    }
+    if (!read_reg(bench, die, MH_REG_RATIO_ACTIVE, value)) return false;
+    if (!expect_field(bench, die, "RATIO_ACTIVE", value, MH_RATIO(p, q))) return false;
+    if (bench.fabric[die].p != p || bench.fabric[die].q != q) {
+      bench.fail("the clock generator runs " + std::to_string(bench.fabric[die].p) + "/" +
+                 std::to_string(bench.fabric[die].q) + " instead of " + std::to_string(p) + "/" +
+                 std::to_string(q));
+      return false;
+    }
+  }
+  printf("  %d of %d changes were pending when the fabric reset started\n", pending_at_reset,
+         delays);
+  if (pending_at_reset == 0) {
+    bench.fail("no change was pending when a fabric reset started");
+    return false;
+  }
+
+  // Carry traffic at the last ratio and expect it all delivered
+  if (!apply_traffic(cf, bench)) return false;
+  if (!bench.run_cycles(uint64_t(cf.number("cycles", 3000)))) return false;
+  printf("  drain\n");
+  if (!bench.drain(uint64_t(cf.number("drain", 20000)))) return false;
+  return nothing_lost(bench);
 }
 
 }  // namespace tb

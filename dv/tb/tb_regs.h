@@ -3,6 +3,7 @@
 #pragma once
 
 #include "tb_bench.h"
+#include "tb_case.h"
 
 namespace tb {
 
@@ -14,5 +15,7 @@ bool set_low_latency(Bench &bench, int die, bool enable, int message_class);
 bool apply_ratio(Bench &bench, int die, int p, int q);
 bool check_counters(Bench &bench, bool error_free);
 bool check_remote_credits(Bench &bench, int die);
+bool test_link_en_clear(const CaseFile &cf, const BenchConfig &cfg, Bench &bench);
+bool test_fabric_reset_ratio(const CaseFile &cf, const BenchConfig &cfg, Bench &bench);
 
 }  // namespace tb
