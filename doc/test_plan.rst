@@ -96,6 +96,10 @@ Fabric ports
    * - Remote credits exhausted
      - ``top_credits_8_31``
      - ``c_credits_out``
+   * - Mixed random traffic on both channels at 1/1 with PHY delays of 32, 0
+       and 13, the second with uneven load on the two dies
+     - ``top_random_s21``, ``top_random_s22``, ``top_random_s23``
+     - none, checked against the model
 
 
 Arbitration
@@ -164,9 +168,16 @@ Link protocol
      - ``c_proto_retrain``
    * - NAK and replay timeout in the same cycle, one replay counted as a NAK
        replay
-     - ``unit_retry_nak_timeout``, ``top_nak_timeout_7_8`` (both known
-       issues)
+     - ``unit_retry_nak_timeout``, ``top_nak_timeout_7_8``
      - ``c_nak_with_timeout``
+   * - Corrupted words while a stream consumer holds its receive buffer full,
+       and a lost NAK recovered by the timeout
+     - ``top_corrupt_blocked``, ``top_stall_full_corrupt``
+     - ``c_axis_rx_stall``, ``c_timeout_replay``
+   * - Error and replay counters against the words on the wire, also at a PHY
+       delay of 0
+     - ``top_counters_7_8``, ``top_phy_d0_corrupt``, ``top_stall_full_corrupt``
+     - none, counted by the testbench
    * - Goodput with one flit in 1,000 corrupted at 7/8
      - ``top_recovery_7_8``
      - none, measured by the test
@@ -197,13 +208,22 @@ Bring-up and retrain
    * - Bring-up without a fresh side replays from the far exp_seq
      - ``top_link_drop``, ``top_bring_up_drop``
      - ``c_bringup_replay``
-   * - INIT with cleaned = 0 while active starts a retrain, after a PHY that
-       holds its words across a link drop
-     - ``top_held_words_drop``, ``top_init_restart_d32``
+   * - INIT with cleaned = 0 while active restarts bring-up without a
+       link-enable drop, on one die or on both in the same link cycle
+     - ``top_init_restart_d32``, ``top_init_restart_both_d32``
      - ``c_init_restart``
+   * - PHY link drop during bring-up with the words in flight held by the PHY,
+       drained by the quiet window without an INIT restart
+     - ``top_held_words_drop``, ``top_held_words_drop_d12``,
+       ``top_held_words_drop_d32``
+     - ``c_link_drop``
    * - Software retrain
      - ``top_sw_retrain_7_8``
      - ``c_sw_retrain``
+   * - LINK_EN cleared with RETRAIN set in the same write, then set again with
+       RETRAIN set while the link is down, with no retrain counted
+     - ``top_link_en_clear_7_8``
+     - none, checked by the test
 
 
 Clocks and ratio changes
@@ -225,14 +245,32 @@ Clocks and ratio changes
    * - Crossing reader skips a slot not written for its index
      - ``unit_rseq_xing``
      - ``c_stale_slot``
+   * - Run cut short in its first lap by a fabric reset, a link reset or a
+       missing sync pulse one to three hyperperiods after the restart
+     - ``unit_rseq_xing_first_lap``
+     - none, checked by the testbench assertions
+   * - Mixed random traffic at the ratio pairs 3/5 and 11/13, 5/17 and 9/32,
+       and 1/2 and 29/31
+     - ``top_random_3_5_11_13``, ``top_random_5_17_9_32``,
+       ``top_random_1_2_29_31``
+     - none, checked against the model
    * - Ratio change under traffic, loaded at a boundary
-     - ``top_ratio_change_7_8``, ``top_ratio_change_8_31``, ``top_ratio_change_20``
+     - ``top_ratio_change_7_8``, ``top_ratio_change_8_31``, ``top_ratio_change_20``,
+       ``top_ratio_change_1_1_7_8``
      - ``c_ratio_hold``, ``c_ratio_load``, ``c_switch_done``
+   * - Fabric reset while a ratio change is pending, with the load during the
+       reset and the restart at the new ratio
+     - ``top_fabric_reset_ratio_8_31``, ``unit_rseq_xing``
+     - ``c_ratio_load``
    * - Invalid ratio refused
      - ``unit_regs``, ``top_ratio_refuse``
      - ``c_ratio_invalid``
    * - Ratio write while a change is pending refused
      - ``top_ratio_refuse``
+     - ``c_ratio_busy``
+   * - Shadow write and apply in the link cycle that completes a change,
+       refused as busy, and IRQ_STATUS.ERR set by a refused ratio
+     - ``unit_regs``
      - ``c_ratio_busy``
    * - Sync pulse at a wrong phase, or missing
      - ``top_sync_late_3_4``, ``top_sync_missing_7_8``, ``top_sync_late_1_2``,
@@ -240,7 +278,7 @@ Clocks and ratio changes
      - ``c_sync_err``
    * - Uncontended latency within 8 link cycles plus 2 fabric cycles
      - ``top_latency_1to1``, ``top_latency_7_8``, ``top_latency_1_4``,
-       ``top_latency_31_32_8_31``, ``top_latency_d0``
+       ``top_latency_31_32_8_31``, ``top_latency_d0``, ``top_latency_d32``
      - none, measured by the test
    * - 97% payload use at 7/8
      - ``top_throughput_7_8_d8``, ``top_throughput_7_8_d12``
@@ -273,6 +311,12 @@ Resets and registers
    * - Fabric reset alone in mid-traffic
      - ``top_reset_fabric_full_7_8``, ``top_reset_fabric_full_1_4``,
        ``top_reset_full_fabric_7_8``, ``top_reset_full_fabric_1_4``
+     - ``c_fab_reset_alone``
+   * - Fabric reset while both transmit ports accept, for 40 cycles and for
+       one, and one that loses a null placeholder in the crossing with
+       another following it
+     - ``top_reset_fabric_now_1to1``, ``top_reset_fabric_short_1to1``,
+       ``top_reset_fabric_sparse_7_8_16_23``
      - ``c_fab_reset_alone``
    * - APB reset alone, cutting off an access
      - ``top_reset_apb_7_8``, ``top_reset_apb_1_4``,
@@ -309,6 +353,13 @@ Resets and registers
    * - Latency probe, marker message time-stamped end to end
      - ``unit_regs``, ``top_probe_1to1``, ``top_probe_7_8``, ``top_probe_8_31``
      - none, checked by the tests
+   * - Probe armed in the cycle of a marker event or a rising done bit, and
+       CHANNEL and CLASS written without ARM while armed
+     - ``unit_regs``
+     - none, checked by the test
+   * - Unlisted register bits read as 0 and ignore writes
+     - ``unit_regs``
+     - none, checked by the test
 
 The ``top_reset_full_*`` tests stall every consumer until both dies have
 spent their remote credits, and check from the model that the reset die holds
@@ -426,9 +477,14 @@ with their old spacing once the link is up again. The case drops
 the link during bring-up once one die is active, so that each die first
 receives INITs or flits from the earlier bring-up. The test counts every INIT
 that a die sends after active words with its link enable held high, which is a
-restart on an INIT marked not cleaned. It expects at least one restart, none
-after both dies are active again, a RETRAIN counter equal to the link-enable
-drops plus the restarts, and every message delivered once and in order.
+restart on an INIT marked not cleaned. It expects at least one held word to
+arrive after the link is up again, no restart at all, because the quiet window
+drains the held words, one link-enable drop and a RETRAIN counter equal to the
+drops plus the restarts on each die, and every message delivered once and in
+order. The ``_d12`` and ``_d32`` cases do the same at 7/8 and 8/31 with PHY
+delays of 12 and 32. ``c_init_restart`` is reached by ``top_init_restart_d32``
+and ``top_init_restart_both_d32`` instead, which deliver an INIT marked not
+cleaned to one active die or to both in the same link cycle.
 
 
 Formal proofs
