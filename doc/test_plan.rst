@@ -170,6 +170,10 @@ Link protocol
        replay
      - ``unit_retry_nak_timeout``, ``top_nak_timeout_7_8``
      - ``c_nak_with_timeout``
+   * - Ack that advances acked in the cycle in which the replay timer
+       expires, with no replay and no timeout counted
+     - ``unit_retry_ack_timeout``
+     - none, aimed by the test
    * - Corrupted words while a stream consumer holds its receive buffer full,
        and a lost NAK recovered by the timeout
      - ``top_corrupt_blocked``, ``top_stall_full_corrupt``
@@ -260,7 +264,8 @@ Clocks and ratio changes
      - ``c_ratio_hold``, ``c_ratio_load``, ``c_switch_done``
    * - Fabric reset while a ratio change is pending, with the load during the
        reset and the restart at the new ratio
-     - ``top_fabric_reset_ratio_8_31``, ``unit_rseq_xing``
+     - ``top_fabric_reset_ratio_8_31``, ``top_fabric_reset_ratio_short_7_8``,
+       ``unit_rseq_xing``
      - ``c_ratio_load``
    * - Invalid ratio refused
      - ``unit_regs``, ``top_ratio_refuse``
@@ -455,7 +460,9 @@ Three cover points need an event in one exact cycle.
 ``unit_regs`` writes ones to clear each ERR_STATUS bit from CRC to
 REPLAY_LIMIT and raises that bit's event in the link cycle that executes the
 write, found from the register file's write strobe. The bit must read back
-as 1. It then does the same for IRQ_STATUS.ERR.
+as 1. It then does the same for IRQ_STATUS.ERR. In the same way it raises the
+switch-done input in the cycle that executes a shadow ratio write, and again
+for an apply, and expects the write refused as busy.
 
 ``unit_retry_nak_timeout`` corrupts one flit on an idle link, measures the
 cycles from the flit to the NAK on the retry unit's own timer, and sets
@@ -470,6 +477,12 @@ one corrupted flit per step, and reads REPLAY, NAK_RCVD and TIMEOUT after
 each. Every step must give either no timeout and one replay, or as many
 replays as timeouts plus the NAK's own. Because the sweep must see both kinds,
 one step meets the NAK's cycle, where the single replay counts as the NAK's.
+
+``unit_retry_ack_timeout`` aims an ack, in place of a NAK, at the expiring
+timer. It sends one flit on an idle link, measures the cycles until its ack
+advances acked, and sets REPLAY_TIMEOUT to that figure. In each of 20 runs the ack then
+arrives as the timeout expires, and the test expects no replay and no timeout
+event.
 
 ``top_held_words_drop`` sets the PHY model's ``phy_hold`` option. With it the
 PHY keeps the words that are in flight when the link drops and delivers them

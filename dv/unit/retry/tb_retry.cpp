@@ -103,6 +103,7 @@ struct Config {
   bool error_free = false;
   // NAKs aimed at the cycle in which the replay timeout expires
   long nak_timeout_episodes = 0;
+  long ack_timeout_episodes = 0;
 };
 
 enum class LinkState { kDown, kInit, kCleaning, kCleaned, kActive };
@@ -206,6 +207,7 @@ class Bench {
 
   int run();
   int run_nak_timeout();
+  int run_ack_timeout();
 
  private:
   void fail(int s, const char* what, long detail = 0) {
@@ -229,6 +231,7 @@ class Bench {
   bool goal(const char* what, long value, long target);
   bool wait_drained();
   bool nak_episode(long& waited);
+  bool ack_episode(long& waited);
 
   Config cfg_;
   std::mt19937_64 rng_;
@@ -248,6 +251,9 @@ class Bench {
   long nak_waited_ = -1;
   long coincidences_ = 0;
   bool check_nak_start_ = false;
+  long ack_cycle_ = -1;
+  long ack_waited_ = -1;
+  long ack_coincidences_ = 0;
 };
 
 // Build a random body with an id in beat 0
@@ -447,6 +453,14 @@ void Bench::check_receive(int s, const Word& rx, bool rx_valid) {
     nak_waited_ = cycle_ - side.timer_base - 1;
     if (outstanding != 0 && nak_waited_ >= limit) ++coincidences_;
     if (check_nak_start_) side.nak_replay_from = mod64(ack + 1);
+  }
+
+  // Time the acks that advance side A's acked from the last timer restart
+  if (s == 0 && ack_apply && ack != side.acked) {
+    const long limit = cfg_.timeout == 0 ? kDefaultTimeout : cfg_.timeout;
+    ack_cycle_ = cycle_;
+    ack_waited_ = cycle_ - side.timer_base - 1;
+    if (outstanding != 0 && ack_waited_ >= limit) ++ack_coincidences_;
   }
   const bool req_ok = mod64(side.req_seq - 1 - side.acked) <= outstanding;
   side.expect_crc_err = rx_valid && !crc_ok;
@@ -928,6 +942,62 @@ int Bench::run_nak_timeout() {
   return 0;
 }
 
+// Send one flit from side A and wait until its ack has come back
+bool Bench::ack_episode(long& waited) {
+  Side& a = side_[0];
+  const long replays = a.replays;
+  const long timeouts = a.timeouts;
+  make_body(a);
+  a.body_valid = true;
+  ack_cycle_ = -1;
+  if (!wait_drained()) return false;
+  if (ack_cycle_ < 0) {
+    fail(0, "no ack reached side A");
+    return false;
+  }
+  waited = ack_waited_;
+  std::printf("tb_retry: cycle %ld, ack after %ld cycles, timeout %d, replays %ld, timeouts %ld\n",
+              ack_cycle_, waited, cfg_.timeout, a.replays - replays, a.timeouts - timeouts);
+
+  // An ack that meets the timeout starts no replay
+  if (a.replays != replays) fail(0, "replays started in the episode", a.replays - replays);
+  if (a.timeouts != timeouts) fail(0, "timeouts counted in the episode", a.timeouts - timeouts);
+  return true;
+}
+
+// Aim acks at the cycle in which the replay timeout of their flit expires
+int Bench::run_ack_timeout() {
+  std::printf("tb_retry: case %s, delay %d, %ld episodes\n", cfg_.name.c_str(), cfg_.delay,
+              cfg_.ack_timeout_episodes);
+  cfg_.load[0] = cfg_.load[1] = 0.0;
+  for (int s = 0; s < 2; ++s) start_reset(s);
+  wait_drained();
+
+  // Measure the ack round trip with a timeout far beyond it
+  long waited = 0;
+  bool running = errors_ == 0 && ack_episode(waited);
+  if (running && ack_coincidences_ != 0) fail(0, "ack met the timeout while measuring", waited);
+
+  // Set the timeout to the round trip, so that every ack arrives as the timer expires
+  cfg_.timeout = static_cast<int>(waited);
+  for (long n = 0; n < cfg_.ack_timeout_episodes && running; ++n) {
+    long again = 0;
+    running = ack_episode(again);
+    if (running && again != waited) fail(0, "ack round trip changed", again);
+  }
+
+  std::printf("tb_retry: %ld acks met the replay timeout in %ld episodes\n", ack_coincidences_,
+              cfg_.ack_timeout_episodes);
+  goal("acks in the cycle of the replay timeout", ack_coincidences_, cfg_.ack_timeout_episodes);
+  for (auto& side : side_) side.dut->final();
+  if (errors_ != 0) {
+    std::printf("FAIL tb_retry %s: %ld errors\n", cfg_.name.c_str(), errors_);
+    return 1;
+  }
+  std::printf("PASS tb_retry %s\n", cfg_.name.c_str());
+  return 0;
+}
+
 bool make_config(const std::string& name, Config& cfg) {
   cfg.name = name;
   if (name == "clean") {
@@ -1022,6 +1092,11 @@ bool make_config(const std::string& name, Config& cfg) {
     cfg.cycles = 0;
     cfg.timeout = 1000;
     cfg.nak_timeout_episodes = 20;
+  } else if (name == "acktimeout") {
+    cfg.delay = 6;
+    cfg.cycles = 0;
+    cfg.timeout = 1000;
+    cfg.ack_timeout_episodes = 20;
   } else if (name == "forge") {
     cfg.delay = 4;
     cfg.cycles = 30000;
@@ -1050,5 +1125,7 @@ int main(int argc, char** argv) {
     return 2;
   }
   Bench bench(cfg, context.get());
-  return cfg.nak_timeout_episodes > 0 ? bench.run_nak_timeout() : bench.run();
+  if (cfg.nak_timeout_episodes > 0) return bench.run_nak_timeout();
+  if (cfg.ack_timeout_episodes > 0) return bench.run_ack_timeout();
+  return bench.run();
 }
