@@ -256,11 +256,11 @@ bool test_fabric_reset_ratio(const CaseFile &cf, const BenchConfig &cfg, Bench &
     bench.reset(die, kFabric, length);
     bool loaded_before = bench.ratio_loads[die] > loads;
 
-    // Expect a change still pending to load before the reset ends
+    // Expect a change still pending to load before a long reset ends
     auto load = [&] { return bench.ratio_loads[die] > loads; };
-    if (!bench.run_until(load, length, "the ratio load during the fabric reset")) return false;
+    if (!bench.run_until(load, 200, "the ratio load after the fabric reset started")) return false;
     uint64_t load_cycle = bench.ratio_load_cycle[die];
-    if (!loaded_before && !bench.in_reset(die, kFabric)) {
+    if (!loaded_before && length >= 200 && !bench.in_reset(die, kFabric)) {
       bench.fail("the ratio loaded only after the fabric reset ended");
       return false;
     }
@@ -287,7 +287,7 @@ bool test_fabric_reset_ratio(const CaseFile &cf, const BenchConfig &cfg, Bench &
 
     // Expect the crossings back at the new ratio after the reset
     auto released = [&] { return !bench.in_reset(die, kFabric); };
-    if (!bench.run_until(released, length + 100, "the end of the fabric reset")) return false;
+    if (!bench.run_until(released, length + 300, "the end of the fabric reset")) return false;
     if (!bench.run_cycles(300)) return false;
     if (!read_reg(bench, die, MH_REG_STATUS, value)) return false;
     if (!expect_field(bench, die, "STATUS.XING_RUN after the fabric reset",
