@@ -1638,9 +1638,11 @@ the configuration registers.
 ``o_irq`` is high one link cycle after any bit is set in both IRQ_STATUS and
 IRQ_ENABLE.
 
-STATUS.LINK_STATE reads DOWN after a link-domain reset. With LINK_EN at its
-reset value, it moves to WAIT_UP 65 link cycles after the link logic leaves
-reset, once ``o_phy_link_en`` has been low for its minimum time.
+After a link-domain reset, STATUS.LINK_STATE is DOWN. With LINK_EN at its
+reset value it moves to WAIT_UP, and ``o_phy_link_en`` rises, 65 link cycles
+after the link logic leaves reset. Note that the first access after the reset
+waits for the reset handshake (see Resets), so with a slow APB clock the first
+value that you read can be WAIT_UP or a later state.
 
 Configuration writes
 ~~~~~~~~~~~~~~~~~~~~

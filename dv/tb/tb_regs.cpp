@@ -164,7 +164,8 @@ bool check_remote_credits(Bench &bench, int die) {
 }
 
 // Clear LINK_EN with RETRAIN set in the same write, then set it again with RETRAIN set while
-// the link is down. Neither write counts a retrain on the die that was written.
+// the link is down. Neither write counts a retrain on the die that was written. Then reset the
+// die's link domain and time LINK_STATE and the link enable after the reset.
 bool test_link_en_clear(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
   (void)cfg;
   int die = cf.get("target_die", "a") == "b" ? 1 : 0;
@@ -211,7 +212,74 @@ bool test_link_en_clear(const CaseFile &cf, const BenchConfig &cfg, Bench &bench
 
   printf("  drain\n");
   if (!bench.drain(uint64_t(cf.number("drain", 20000)))) return false;
-  return nothing_lost(bench);
+  if (!nothing_lost(bench)) return false;
+
+  // Reset the link domain of the idle die and read STATUS until the link enable rises
+  bench.reset(die, kLink, 40);
+  auto held = [&] { return bench.in_reset(die, kLink); };
+  auto released = [&] { return !bench.in_reset(die, kLink); };
+  if (!bench.run_until(held, 10, "the link reset") ||
+      !bench.run_until(released, 100, "the link reset release")) {
+    return false;
+  }
+  uint64_t release = bench.link_cycle();
+  size_t first = bench.apb_results[die].size();
+  while (!bench.phy_link_en(die) && !bench.failed()) {
+    if (bench.apb_idle(die)) bench.apb_queue(die, false, MH_REG_STATUS, 0);
+    bench.step();
+    if (bench.link_cycle() > release + 200) {
+      bench.fail(die_name(die) + " o_phy_link_en did not rise after the link reset");
+      return false;
+    }
+  }
+  if (bench.failed()) return false;
+
+  // Expect the enable 65 link cycles after the first edge that samples the reset high
+  uint64_t rise = bench.link_cycle();
+  printf("  %s reset released after link edge %llu, o_phy_link_en high after edge %llu\n",
+         die_name(die).c_str(), (unsigned long long)release, (unsigned long long)rise);
+  if (!expect_field(bench, die, "link edges from the reset release to o_phy_link_en",
+                    uint32_t(rise - release - 1), 65)) {
+    return false;
+  }
+
+  // Keep reading, then expect DOWN before the rise and another state after it
+  while (bench.link_cycle() < rise + 100 && !bench.failed()) {
+    if (bench.apb_idle(die)) bench.apb_queue(die, false, MH_REG_STATUS, 0);
+    bench.step();
+  }
+  if (!bench.run_until([&] { return bench.apb_idle(die); }, 4000, "the last STATUS read")) {
+    return false;
+  }
+  int before = 0;
+  int after = 0;
+  for (size_t i = first; i < bench.apb_results[die].size(); i++) {
+    const ApbResult &r = bench.apb_results[die][i];
+    if (r.aborted || r.slverr) continue;
+    uint32_t state = link_state(r.rdata);
+    if (r.end < rise) {
+      before++;
+      if (!expect_field(bench, die, "STATUS.LINK_STATE before o_phy_link_en rose", state,
+                        MH_LINK_DOWN)) {
+        return false;
+      }
+    } else if (r.start > rise) {
+      after++;
+      if (state == MH_LINK_DOWN) {
+        bench.fail(die_name(die) + " STATUS.LINK_STATE reads DOWN after o_phy_link_en rose");
+        return false;
+      }
+    }
+  }
+  printf("  STATUS reads without PSLVERR: %d ended before the rise, %d started after it\n",
+         before, after);
+  if (before + after == 0) {
+    bench.fail("no STATUS read could be placed before or after the link enable rise");
+    return false;
+  }
+  auto active_again = [&] { return bench.link_active(); };
+  return bench.run_until(active_again, 5000, "both dies to go active after the link reset") &&
+         nothing_lost(bench);
 }
 
 // Start a fabric reset at a sweep of delays after a ratio apply, with the link idle. A change
