@@ -228,6 +228,10 @@ Bring-up and retrain
        RETRAIN set while the link is down, with no retrain counted
      - ``top_link_en_clear_7_8``
      - none, checked by the test
+   * - LINK_STATE DOWN after a link reset until ``o_phy_link_en`` rises 65
+       link cycles after the release
+     - ``top_link_en_clear_7_8``
+     - none, checked by the test
 
 
 Clocks and ratio changes
@@ -363,6 +367,10 @@ Resets and registers
      - ``unit_regs``
      - none, checked by the test
    * - Unlisted register bits read as 0 and ignore writes
+     - ``unit_regs``
+     - none, checked by the test
+   * - Configuration outputs at the written value from the link cycle after
+       the write, with RETRAIN and ARM as one-cycle pulses
      - ``unit_regs``
      - none, checked by the test
 

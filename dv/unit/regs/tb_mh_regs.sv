@@ -623,6 +623,66 @@ module tb_mh_regs;
     write_ok(RATIO_SHADOW, 32'h0000_0101);
   endtask
 
+  // Configuration outputs as the register table places them in each word
+  function automatic logic [31:0] config_out(input logic [11:0] addr);
+    case (addr)
+      CTRL: return 32'(link_en) | (32'(sw_retrain) << 1) | (32'(ch_en) << 4) | (32'(ll_en) << 8);
+      WEIGHTS: return 32'(weight[CH_MSG]) | (32'(weight[CH_STR]) << 4);
+      LL_CLASS: return 32'(ll_class);
+      REPLAY_TIMEOUT: return 32'(replay_timeout);
+      REPLAY_LIMIT: return 32'(replay_limit);
+      default: return 32'(probe_arm) | (32'(probe_channel) << 4) | (32'(probe_class) << 8);
+    endcase
+  endfunction
+
+  // Write a word and expect the outputs unchanged in the cycle that executes the write and
+  // at the written value, with a write-one bit as a pulse, in the next cycle only
+  task automatic write_at_cycle(input logic [11:0] addr, input logic [31:0] data,
+                                input logic [31:0] pulse_bits);
+    logic [31:0] old_value;
+    logic [31:0] expected;
+    old_value = config_out(addr);
+    fork
+      write_ok(addr, data);
+      begin
+        do @(negedge lnk_clk); while (!(u_dut.u_file.wr && u_dut.u_file.acc_word_r == addr[11:2]));
+        if (config_out(addr) !== (old_value & ~pulse_bits)) begin
+          fail($sformatf("0x%03x outputs 0x%08x in the cycle of the write, expected 0x%08x",
+                         addr, config_out(addr), old_value & ~pulse_bits));
+        end
+        expected = data;
+        @(negedge lnk_clk);
+        if (config_out(addr) !== expected) begin
+          fail($sformatf("0x%03x outputs 0x%08x in the cycle after the write, expected 0x%08x",
+                         addr, config_out(addr), expected));
+        end
+        @(negedge lnk_clk);
+        if (config_out(addr) !== (expected & ~pulse_bits)) begin
+          fail($sformatf("0x%03x outputs 0x%08x two cycles after the write, expected 0x%08x",
+                         addr, config_out(addr), expected & ~pulse_bits));
+        end
+      end
+    join
+  endtask
+
+  // Each configuration field reaches its output in the link cycle after the write
+  task automatic check_write_timing();
+    $display("phase: configuration outputs from the cycle after the write");
+    write_at_cycle(CTRL, 32'h0000_0121, 32'h0);
+    write_at_cycle(CTRL, 32'h0000_0133, 32'h2);
+    write_at_cycle(CTRL, 32'h0000_0031, 32'h0);
+    write_at_cycle(WEIGHTS, 32'h0000_005A, 32'h0);
+    write_at_cycle(WEIGHTS, 32'h0000_0011, 32'h0);
+    write_at_cycle(LL_CLASS, 32'h0000_0005, 32'h0);
+    write_at_cycle(LL_CLASS, 32'h0000_0000, 32'h0);
+    write_at_cycle(REPLAY_TIMEOUT, 32'h0000_0021, 32'h0);
+    write_at_cycle(REPLAY_TIMEOUT, 32'h0000_0100, 32'h0);
+    write_at_cycle(REPLAY_LIMIT, 32'h0000_0003, 32'h0);
+    write_at_cycle(REPLAY_LIMIT, 32'h0000_0008, 32'h0);
+    write_at_cycle(PROBE_CTRL, 32'h0000_0611, 32'h1);
+    write_at_cycle(PROBE_CTRL, 32'h0000_0000, 32'h0);
+  endtask
+
   // Random events against expected counts, then saturation
   task automatic check_counters();
     longint unsigned expected[COUNTERS];
@@ -1283,6 +1343,7 @@ module tb_mh_regs;
     check_probe();
     check_ratio_busy();
     check_switch_meets_write();
+    check_write_timing();
     apb_half = 1000;
     check_ratios();
     apb_half = 5000;
