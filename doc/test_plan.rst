@@ -253,6 +253,10 @@ Clocks and ratio changes
    * - Crossing reader skips a slot not written for its index
      - ``unit_rseq_xing``
      - ``c_stale_slot``
+   * - Missing sync pulse followed within 0 to 5 link cycles by a link reset,
+       with no sync error left after the reset and the sequencer locked again
+     - ``top_sync_link_reset_3_4``
+     - ``c_sync_err``
    * - Run cut short in its first lap by a fabric reset, a link reset or a
        missing sync pulse one to three hyperperiods after the restart
      - ``unit_rseq_xing_first_lap``

@@ -1004,6 +1004,8 @@ int main(int argc, char **argv) {
     ok = tb::test_link_en_clear(cf, cfg, bench);
   } else if (test == "fabric_reset_ratio") {
     ok = tb::test_fabric_reset_ratio(cf, cfg, bench);
+  } else if (test == "sync_link_reset") {
+    ok = tb::test_sync_link_reset(cf, cfg, bench);
   } else {
     bench.fail("unknown test kind " + test);
   }

@@ -282,6 +282,57 @@ bool test_link_en_clear(const CaseFile &cf, const BenchConfig &cfg, Bench &bench
          nothing_lost(bench);
 }
 
+// Drop a sync pulse of an idle die and request a link reset of the die a few link cycles later.
+// The reset clears the sync error with the register file, and the sequencer locks again.
+bool test_sync_link_reset(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
+  (void)cfg;
+  int die = cf.get("target_die", "a") == "b" ? 1 : 0;
+  int delays = int(cf.number("delays", 4));
+  if (!bring_up(bench)) return false;
+
+  for (int delay = 0; delay < delays; delay++) {
+    bench.sync_fault(die, kSyncMissing);
+    auto dropped = [&] { return !bench.sync_fault_pending(die); };
+    if (!bench.run_until(dropped, 200, "the missing sync pulse")) return false;
+    uint64_t fault = bench.sync_fault_cycle(die);
+    if (!bench.run_cycles(uint64_t(delay))) return false;
+    uint64_t request = bench.link_cycle();
+    bench.reset(die, kLink, 40);
+    auto held = [&] { return bench.in_reset(die, kLink); };
+    auto released = [&] { return !bench.in_reset(die, kLink); };
+    auto active = [&] { return bench.link_active() && bench.credits_ready(); };
+    if (!bench.run_until(held, 10, "the link reset") ||
+        !bench.run_until(released, 100, "the link reset release") ||
+        !bench.run_until(active, 5000, "the link and its credits after the reset")) {
+      return false;
+    }
+    printf("  delay %d: pulse missing at link cycle %llu, link reset requested at %llu\n", delay,
+           (unsigned long long)fault, (unsigned long long)request);
+
+    // Expect no trace of the sync error and a locked, running sequencer
+    uint32_t value = 0;
+    if (!read_reg(bench, die, MH_REG_CNT_SYNC_ERR, value) ||
+        !expect_field(bench, die, "CNT_SYNC_ERR after the reset", value, 0) ||
+        !read_reg(bench, die, MH_REG_ERR_STATUS, value) ||
+        !expect_field(bench, die, "ERR_STATUS.SYNC after the reset",
+                      (value & MH_ERR_SYNC_MASK) != 0, 0) ||
+        !read_reg(bench, die, MH_REG_STATUS, value) ||
+        !expect_field(bench, die, "STATUS.LOCKED after the reset",
+                      (value & MH_STATUS_LOCKED_MASK) != 0, 1) ||
+        !expect_field(bench, die, "STATUS.XING_RUN after the reset",
+                      (value & MH_STATUS_XING_RUN_MASK) != 0, 1)) {
+      return false;
+    }
+  }
+
+  // Carry traffic and expect it all delivered
+  if (!apply_traffic(cf, bench)) return false;
+  if (!bench.run_cycles(uint64_t(cf.number("cycles", 3000)))) return false;
+  printf("  drain\n");
+  if (!bench.drain(uint64_t(cf.number("drain", 20000)))) return false;
+  return nothing_lost(bench);
+}
+
 // Start a fabric reset at a sweep of delays after a ratio apply, with the link idle. A change
 // that is pending when the reset starts must still load during the reset, and the crossings
 // must restart at the new ratio once the reset ends.

@@ -17,5 +17,6 @@ bool check_counters(Bench &bench, bool error_free);
 bool check_remote_credits(Bench &bench, int die);
 bool test_link_en_clear(const CaseFile &cf, const BenchConfig &cfg, Bench &bench);
 bool test_fabric_reset_ratio(const CaseFile &cf, const BenchConfig &cfg, Bench &bench);
+bool test_sync_link_reset(const CaseFile &cf, const BenchConfig &cfg, Bench &bench);
 
 }  // namespace tb
