@@ -117,13 +117,13 @@ assertions on, including the block invariants at the end of `mh_d2d`
 (remote and local credits never exceed the buffers they protect, and every
 crossing read finds the slot written for its index).
 
-`make test` runs 7 unit tests and 106 top-level cases. They cover traffic at
+`make test` runs 7 unit tests and 107 top-level cases. They cover traffic at
 fractional ratio pairs, corruption and replay, a NAK or an ack meeting the
 replay timeout in one cycle, sequence wrap, PHY delays from 0 to 32, bring-up
 with skew, corrupted INITs and words held across a link drop, retrain causes,
 a LINK_EN clear together with a retrain request, ratio changes with replays in
 flight, fabric resets while a ratio change is pending, sync faults at high and
-low ratios, each reset alone in mid-traffic with full queues and a transfer on
+low ratios and one followed by a link reset, each reset alone in mid-traffic with full queues and a transfer on
 every port in the first cycle after it, one- and two-cycle link resets,
 link-domain outputs checked quiet from the first reset edge, and the latency
 probe. A random soak of 614 cases
