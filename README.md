@@ -123,10 +123,10 @@ replay timeout in one cycle, sequence wrap, PHY delays from 0 to 32, bring-up
 with skew, corrupted INITs and words held across a link drop, retrain causes,
 a LINK_EN clear together with a retrain request, ratio changes with replays in
 flight, fabric resets while a ratio change is pending, sync faults at high and
-low ratios and one followed by a link reset, each reset alone in mid-traffic with full queues and a transfer on
-every port in the first cycle after it, one- and two-cycle link resets,
-link-domain outputs checked quiet from the first reset edge, and the latency
-probe. A random soak of 614 cases
+low ratios and one followed by a link reset, each reset alone in mid-traffic
+with full queues and a transfer on every port in the first cycle after it,
+one- and two-cycle link resets, link-domain outputs checked quiet from the
+first reset edge, and the latency probe. A random soak of 614 cases
 (`dv/tests/soak.py`) found four failures. They were traced to the testbench,
 the model and two assertion windows, and each is now a case in the list.
 
