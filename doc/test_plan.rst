@@ -174,6 +174,10 @@ Link protocol
        expires, with no replay and no timeout counted
      - ``unit_retry_ack_timeout``
      - none, aimed by the test
+   * - REPLAY_TIMEOUT lowered while a flit waits, timing out from the flit's
+       own wait and not from the change
+     - ``unit_retry_timeout_write``
+     - ``c_timeout_replay``
    * - Corrupted words while a stream consumer holds its receive buffer full,
        and a lost NAK recovered by the timeout
      - ``top_corrupt_blocked``, ``top_stall_full_corrupt``

@@ -104,6 +104,7 @@ struct Config {
   // NAKs aimed at the cycle in which the replay timeout expires
   long nak_timeout_episodes = 0;
   long ack_timeout_episodes = 0;
+  long timeout_write_episodes = 0;
 };
 
 enum class LinkState { kDown, kInit, kCleaning, kCleaned, kActive };
@@ -208,6 +209,7 @@ class Bench {
   int run();
   int run_nak_timeout();
   int run_ack_timeout();
+  int run_timeout_write();
 
  private:
   void fail(int s, const char* what, long detail = 0) {
@@ -998,6 +1000,62 @@ int Bench::run_ack_timeout() {
   return 0;
 }
 
+// Lower the timeout while a flit waits for its ack. The timer is not restarted by the change,
+// so the flit times out as soon as it has waited the new value, counted from its own start.
+int Bench::run_timeout_write() {
+  std::printf("tb_retry: case %s, delay %d, %ld episodes\n", cfg_.name.c_str(), cfg_.delay,
+              cfg_.timeout_write_episodes);
+  cfg_.load[0] = cfg_.load[1] = 0.0;
+  const int slow = cfg_.timeout;
+  for (int s = 0; s < 2; ++s) start_reset(s);
+  wait_drained();
+
+  // Measure the ack round trip with the slow timeout
+  long waited = 0;
+  bool running = errors_ == 0 && ack_episode(waited);
+  if (running && waited < 4) fail(0, "ack round trip too short to lower the timeout in", waited);
+
+  Side& a = side_[0];
+  for (long n = 0; n < cfg_.timeout_write_episodes && running; ++n) {
+    // Let the flit wait, then lower the timeout to or below what it has waited, or just above
+    const long before_write = 2 + n % (waited - 3);
+    const long limit = n % 2 == 0 ? before_write - 1 : before_write + 1;
+    const long timeouts = a.timeouts;
+    const long replays = a.replays;
+    make_body(a);
+    a.body_valid = true;
+    while (a.body_valid) cycle(false, false);
+    const long sent = cycle_;
+    while (cycle_ - sent < before_write) cycle(false, false);
+    const long waited_at_write = cycle_ - a.timer_base - 1;
+    cfg_.timeout = static_cast<int>(limit);
+    long fired = -1;
+    for (long k = 0; k < 8 && fired < 0; ++k) {
+      cycle(false, false);
+      if (a.timeouts != timeouts) fired = k;
+    }
+    cfg_.timeout = slow;
+    running = wait_drained();
+
+    // Expect one timeout in the first cycle in which the waited time reaches the new value
+    const long expected = limit > waited_at_write ? limit - waited_at_write : 0;
+    std::printf("tb_retry: waited %ld, timeout lowered to %ld, fired %ld cycles after the change, "
+                "expected %ld\n",
+                waited_at_write, limit, fired, expected);
+    if (fired != expected) fail(0, "timeout after a lowered REPLAY_TIMEOUT at the wrong cycle", fired);
+    if (a.timeouts - timeouts != 1) fail(0, "timeouts in the episode", a.timeouts - timeouts);
+    if (a.replays - replays != 1) fail(0, "replays in the episode", a.replays - replays);
+  }
+
+  for (auto& side : side_) side.dut->final();
+  if (errors_ != 0) {
+    std::printf("FAIL tb_retry %s: %ld errors\n", cfg_.name.c_str(), errors_);
+    return 1;
+  }
+  std::printf("PASS tb_retry %s\n", cfg_.name.c_str());
+  return 0;
+}
+
 bool make_config(const std::string& name, Config& cfg) {
   cfg.name = name;
   if (name == "clean") {
@@ -1097,6 +1155,11 @@ bool make_config(const std::string& name, Config& cfg) {
     cfg.cycles = 0;
     cfg.timeout = 1000;
     cfg.ack_timeout_episodes = 20;
+  } else if (name == "timeoutwrite") {
+    cfg.delay = 6;
+    cfg.cycles = 0;
+    cfg.timeout = 1000;
+    cfg.timeout_write_episodes = 12;
   } else if (name == "forge") {
     cfg.delay = 4;
     cfg.cycles = 30000;
@@ -1127,5 +1190,6 @@ int main(int argc, char** argv) {
   Bench bench(cfg, context.get());
   if (cfg.nak_timeout_episodes > 0) return bench.run_nak_timeout();
   if (cfg.ack_timeout_episodes > 0) return bench.run_ack_timeout();
+  if (cfg.timeout_write_episodes > 0) return bench.run_timeout_write();
   return bench.run();
 }
