@@ -1165,11 +1165,11 @@ cut short by an APB reset may or may not have been performed.
 
 The access types are RO (read-only), RW (read and write), W1C (a 1 written to
 a bit clears it, a 0 leaves it) and WO (a 1 written to the bit acts once, and
-the bit reads as 0). A register with a WO field is not read-only. Bits that the
-table below does not list read as 0 in every register. A write to such a bit is
-ignored, and it does not end with PSLVERR unless the register is read-only. A reset value
-of live means that the field follows the hardware state and has no reset value
-of its own. The counters at 0x100 to 0x134 are 32-bit event counters that
+the bit reads as 0). A register with a WO field is not read-only. Bits that
+the table below does not list read as 0 in every register. A write to such a
+bit is ignored, and it does not end with PSLVERR unless the register is
+read-only. A reset value of live means that the field follows the hardware
+state and has no reset value of its own. The counters at 0x100 to 0x134 are 32-bit event counters that
 saturate at 0xFFFFFFFF, and a write loads the counter. The C header
 ``sw/mh_d2d_regs.h`` defines every offset and field, and the reset values of
 the configuration registers.
@@ -1798,8 +1798,8 @@ Resets).
    * - INIT with cleaned = 0 received while active, and any retrain cause
        above
      - The retrain wins. The link goes to RETRAIN, not INIT, so
-       ``o_phy_link_en`` drops for 64 link cycles, and CNT_RETRAIN counts
-       one retrain.
+       ``o_phy_link_en`` drops for at least 64 link cycles, and CNT_RETRAIN
+       counts one retrain.
    * - LINK_EN cleared, and a retrain cause, RETRAIN = 1 in the same write or
        an INIT restart
      - The link goes to DOWN. CNT_RETRAIN does not count, and a protocol
