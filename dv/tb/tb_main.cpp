@@ -919,7 +919,8 @@ int main(int argc, char **argv) {
       "stall_corrupt_rate", "stall_naks", "stall_hold",  "drop_length",    "pairs",
       "split_both",    "probe_senders", "retrain_cause", "retrain_die",   "retrain_after",
       "reset_accesses", "phy_hold",      "sweep",         "active_at_reset", "ll_enable_a",
-      "ll_enable_b",   "min_lowlat",    "min_behind"};
+      "ll_enable_b",   "min_lowlat",    "min_behind",    "target_die",      "clear_after",
+      "delays"};
   for (const auto &item : cf.items) {
     bool known = item.first.find('.') != std::string::npos;
     for (const char *key : kKeys) known = known || item.first == key;
@@ -1007,6 +1008,12 @@ int main(int argc, char **argv) {
     ok = tb::test_nak_timeout(cf, cfg, bench);
   } else if (test == "lowlat") {
     ok = tb::test_lowlat(cf, cfg, bench);
+  } else if (test == "link_en_clear") {
+    ok = tb::test_link_en_clear(cf, cfg, bench);
+  } else if (test == "fabric_reset_ratio") {
+    ok = tb::test_fabric_reset_ratio(cf, cfg, bench);
+  } else if (test == "sync_link_reset") {
+    ok = tb::test_sync_link_reset(cf, cfg, bench);
   } else {
     bench.fail("unknown test kind " + test);
   }
