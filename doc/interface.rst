@@ -405,7 +405,12 @@ above them zero, and the TLAST of the original transfer.
      - nothing, and CNT_NULL_DROP counts the transfer
 
 A dropped null transfer is accepted like any other transfer, so TREADY
-follows the same rules for it.
+follows the same rules for it. CNT_NULL_DROP counts the drop when the link side
+reads the crossing slot of the fabric edge that accepted the transfer. Both
+sides restart their count of drops at every start of the crossings, including
+the restart of a ratio change, so no reset or ratio change adds a count. A drop
+in a slot that a sync error or a fabric reset leaves unread is not counted, in
+the same way as a message in such a slot is lost.
 
 Flow control
 ~~~~~~~~~~~~

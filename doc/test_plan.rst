@@ -85,7 +85,9 @@ Fabric ports
      - ``top_stream_null``
      - ``c_axis_null_last``
    * - Null transfer without TLAST, dropped and counted
-     - ``top_stream_null``
+     - ``top_stream_null``, and across a fabric reset and ratio changes
+       ``top_reset_fabric_null_drop_7_8``, ``top_reset_fabric_null_drop_8_31``
+       and ``top_ratio_change_null_drop_7_8``
      - ``c_axis_null_drop``, ``c_null_drop``
    * - Receive ready held low while the other channel keeps its rate
      - ``top_blocked_msg``, ``top_blocked_axis``, ``top_backpressure``

@@ -58,6 +58,7 @@ module mh_chan
   logic    [ LCRED_BITS-1:0] txq_spent_nxt;
   logic    [ LCRED_BITS-1:0] txq_credit_nxt;
   logic    [ NDROP_BITS-1:0] null_drop_r;
+  logic    [ NDROP_BITS-1:0] null_drop_base;
   logic    [ NDROP_BITS-1:0] null_drop_nxt;
 
   // Transmit handshake
@@ -156,8 +157,9 @@ module mh_chan
   // Decide ready for the next edge from the slot read at this one
   assign tx_ready_nxt   = i_rx_slot_ok & i_rx_slot.ch_en & ~i_rx_slot.hold & (txq_credit_nxt != '0);
 
-  // Count dropped null transfers
-  assign null_drop_nxt  = null_drop_r + NDROP_BITS'(tx_take & tx_drop);
+  // Count dropped null transfers from the run start
+  assign null_drop_base = i_start ? '0 : null_drop_r;
+  assign null_drop_nxt  = null_drop_base + NDROP_BITS'(tx_take & tx_drop);
 
   always_ff @(posedge i_fab_clk) begin
     if (!i_fab_rst_n) begin

@@ -80,7 +80,8 @@ module mh_pack
   logic proto_err_r;
 
   // Null-transfer drops
-  logic [CHANNELS-1:0] drop_seen_r;
+  logic start_r;
+  logic [CHANNELS-1:0] drop_read;
   logic [CHANNELS-1:0][NDROP_BITS-1:0] drop_last_r;
   logic [CHANNELS-1:0][NDROP_BITS-1:0] drop_delta;
   logic [DROP_BITS-1:0] drop_sum;
@@ -239,13 +240,15 @@ module mh_pack
   assign o_rem_cred  = remote_r;
   assign o_proto_err = proto_err_r;
 
-  // Turn changes of the null-drop totals into pulses. The first ok read after reset only
-  // sets the baseline, and the baseline is kept across crossing restarts.
+  // Turn changes of the null-drop totals into pulses. mh_chan restarts its total at every
+  // run start, so the baseline restarts at zero too. The slots read in the start cycle and
+  // the one after it belong to the previous run and are skipped, as in mh_unpack.
   always_comb begin
     drop_sum = drop_pending_r;
     for (int ch = 0; ch < CHANNELS; ch++) begin
+      drop_read[ch]  = i_txs_ok[ch] && !i_xing_start && !start_r;
       drop_delta[ch] = '0;
-      if (i_txs_ok[ch] && drop_seen_r[ch]) begin
+      if (drop_read[ch]) begin
         drop_delta[ch] = i_txs[ch].null_drop_total - drop_last_r[ch];
       end
       drop_sum = drop_sum + DROP_BITS'(drop_delta[ch]);
@@ -254,14 +257,16 @@ module mh_pack
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      drop_seen_r <= '0;
+      start_r <= 1'b0;
       drop_last_r <= '0;
       drop_pending_r <= '0;
       null_drop_r <= 1'b0;
     end else begin
+      start_r <= i_xing_start;
       for (int ch = 0; ch < CHANNELS; ch++) begin
-        if (i_txs_ok[ch]) begin
-          drop_seen_r[ch] <= 1'b1;
+        if (i_xing_start) begin
+          drop_last_r[ch] <= '0;
+        end else if (drop_read[ch]) begin
           drop_last_r[ch] <= i_txs[ch].null_drop_total;
         end
       end
@@ -310,6 +315,13 @@ module mh_pack
   // Drop pulses keep up
   a_drop_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) drop_pending_r < DROP_BITS'(4));
+
+  // One read covers one fabric edge, which drops at most one transfer
+  for (genvar ch = 0; ch < CHANNELS; ch++) begin : g_drop_assert
+    a_drop_step :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        drop_read[ch] |-> drop_delta[ch] <= NDROP_BITS'(1));
+  end
 `endif
 
 endmodule

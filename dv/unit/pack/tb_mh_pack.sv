@@ -122,8 +122,9 @@ module tb_mh_pack;
   snapshot_t snapshot;
   bit lost_pending[CHANNELS];
   logic [NDROP_BITS-1:0] drop_total[CHANNELS];
-  bit drop_seen[CHANNELS];
   logic [NDROP_BITS-1:0] drop_last[CHANNELS];
+  bit start_seen;
+  int drop_restart_wait;
   int weight_seen[CHANNELS];
   int balance;
 
@@ -501,11 +502,13 @@ module tb_mh_pack;
         supply[ch] = 0;
         lost_pending[ch] = 1'b0;
         drop_total[ch] = '0;
-        drop_seen[ch] = 1'b0;
+        drop_last[ch] = '0;
         weight_seen[ch] = 1;
       end
       balance = 0;
       build_pending = 1'b0;
+      start_seen = 1'b0;
+      drop_restart_wait = 0;
       return;
     end
 
@@ -576,12 +579,15 @@ module tb_mh_pack;
     // Messages read from the crossing at this edge
     for (int ch = 0; ch < CHANNELS; ch++) begin
       if (txs_ok[ch] && txs[ch].valid) write_model(ch, txs[ch].msg);
-      if (txs_ok[ch]) begin
-        if (drop_seen[ch]) drops_expected += longint'(2'(txs[ch].null_drop_total - drop_last[ch]));
-        drop_seen[ch] = 1'b1;
+      // The reads at a start and one edge after it are of the previous run
+      if (xing_start) begin
+        drop_last[ch] = '0;
+      end else if (txs_ok[ch] && !start_seen) begin
+        drops_expected += longint'(NDROP_BITS'(txs[ch].null_drop_total - drop_last[ch]));
         drop_last[ch] = txs[ch].null_drop_total;
       end
     end
+    start_seen = xing_start;
 
     // Run start at this edge
     if (xing_start) begin
@@ -641,14 +647,24 @@ module tb_mh_pack;
         if ($urandom_range(0, 1) == 0) slot.msg = random_msg(ch);
       end
 
-      // Null drops are carried by the stream channel
-      if (ch == CH_STR && phase == PHASE_RANDOM && $urandom_range(0, 19) == 0) begin
-        drop_total[ch] = drop_total[ch] + NDROP_BITS'($urandom_range(1, 2));
+      // Restart the totals with the run, two reads after the start as mh_chan does
+      if (drop_restart_wait == 1) drop_total[ch] = '0;
+
+      // Add one stream null drop to a slot that is read, one fabric edge per read
+      if (ch == CH_STR && phase == PHASE_RANDOM && drop_restart_wait == 0 && !start_next &&
+          !xing_start && $urandom_range(0, 19) == 0) begin
+        drop_total[ch] = drop_total[ch] + NDROP_BITS'(1);
+        txs_ok[ch] <= 1'b1;
       end
       slot.null_drop_total = drop_total[ch];
       txs[ch] <= slot;
     end
     xing_start <= start_next;
+    if (start_next) begin
+      drop_restart_wait = 2;
+    end else if (drop_restart_wait > 0) begin
+      drop_restart_wait--;
+    end
 
     // Credit returns from the far side, never above its buffer
     rx_hdr <= mh_hdr_t'($urandom());
