@@ -649,6 +649,8 @@ with ``i_phy_rx_valid`` high as follows.
    * - sequenced, seq = exp, link active
      - Accept. Its beats enter the receive buffers and its credit returns
        are applied. exp advances. Any NAK episode ends.
+   * - NUL, seq = exp, link active
+     - Nothing is missing. Any NAK episode ends.
    * - sequenced or NUL, (seq - exp) mod 64 in 1 .. 31
      - A gap, which means that flits were lost. Discard. Send a NAK unless
        one was already sent in this episode.
@@ -689,11 +691,18 @@ or timeout replay since the ack last advanced still goes out and also starts a
 retrain.
 
 A NAK episode starts with a bad CRC or a gap while the link is active. It ends
-when the expected flit is accepted, at a clean-up, or when the link leaves the
-active state. A NAK that is still waiting to be sent when the expected flit
-arrives is dropped. The ack and nak in a word reflect the receive state at the
-start of the cycle in which the word is registered, so an accept shows up in
-the following word.
+on a good NUL or sequenced flit whose seq equals exp, at a clean-up, or when the
+link leaves the active state. A NAK that is still waiting to be sent when such
+a word arrives is dropped. The ack and nak in a word reflect the receive state
+at the start of the cycle in which the word is registered, so an accept shows
+up in the following word.
+
+Every word that a sender builds after a lost flit carries a seq past that
+flit, until the sender replays from it, because a NUL carries the next
+sequence number. A word at exp therefore arrives only once the lost flit is
+being resent, and a loss is never NAKed twice. A corrupted word while the far
+side is idle opens an episode that the next good NUL closes, so the next loss
+is again recovered by a NAK rather than by the replay timeout.
 
 A NUL carries the sequence number of the next sequenced flit: the replay start
 in the cycle of a bring-up replay request, the next replay flit during a replay,
@@ -804,8 +813,12 @@ receive pipeline cycle by cycle (credit spend at the flit body, sequence number
 and replay-buffer write at the transmit word, acceptance with credit and ack
 application at the check stage). Both check delivery exactly once and in order,
 credits that never exceed the receive buffer, acks inside the window, and that
-no state meets a word it does not expect. Liveness is checked as "from every
-reachable state, all messages can be delivered once faults stop".
+no state meets a word it does not expect. The pipeline model also checks that
+the receiver sends a second NAK only after a new corrupted word or an accept,
+and covers a good NUL at exp that ends an episode. ``make model`` runs it once
+more with episodes that end on any good word, and passes only if that run
+sends such a second NAK. Liveness is checked as "from every reachable state,
+all messages can be delivered once faults stop".
 
 The message model has no timer for the quiet window. It lets the window end
 at any point after the far side has received an INIT of the current bring-up
@@ -1051,8 +1064,9 @@ corrupted on the link and ends when the receiver accepts the flit that the
 word carried (for a NUL or a duplicate, the first flit not yet accepted). Only
 the replay timeout can end a recovery when the receiver sent a NAK for it and
 every such NAK was corrupted too, or when the corrupted word is a replay of the
-flit that the receiver's last NAK asked for, because a side sends one NAK per
-episode. A change can neither cause nor shorten such a recovery, so:
+flit that the receiver's last NAK asked for and the leading NUL of that replay
+was corrupted as well, because a side sends one NAK per episode. A change can
+neither cause nor shorten such a recovery, so:
 
 - a gap that began before the restart, with such a recovery open at the
   restart, counts against the change up to the restart only, and the rest of

@@ -146,6 +146,10 @@ Link protocol
    * - Replay on the timeout after a lost NAK
      - ``top_corrupt_tail_nak``
      - ``c_timeout_replay``
+   * - A corrupted idle word, then a corrupted flit after good NULs, recovered
+       by a NAK with no timeout
+     - ``unit_retry_idle_nak``
+     - none, checked by the test
    * - 63 flits outstanding, window full
      - ``unit_retry``
      - ``c_window_full``

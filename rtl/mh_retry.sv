@@ -99,6 +99,7 @@ module mh_retry
   logic                        rx_check;
   logic     [    SEQ_BITS-1:0] rx_seq_dist;
   logic                        rx_gap;
+  logic                        rx_in_order;
   logic                        rx_loss;
   logic     [    SEQ_BITS-1:0] rx_ack_dist;
   logic                        rx_ack_ok;
@@ -188,6 +189,10 @@ module mh_retry
   assign rx_seq_dist    = rx_hdr.seq - exp_r;
   assign rx_gap         = rx_check & (rx_seq_dist != '0) & ~rx_seq_dist[SEQ_BITS-1];
   assign rx_loss        = (rx_bad_crc & i_link_active) | rx_gap;
+
+  // A good word at exp shows that nothing before it is missing. The sender puts exp in a
+  // word after a lost flit only once it replays from there, so no loss is NAKed twice.
+  assign rx_in_order    = rx_check & (rx_seq_dist == '0);
 
   // Apply ack and nak of every good flit
   assign rx_ack_dist    = rx_hdr.ack - acked_r;
@@ -386,7 +391,7 @@ module mh_retry
       .o_crc (tx_crc)
   );
 
-  // Update receive state, closing an episode on accept
+  // Update receive state, closing an episode on a good word at exp
   always_comb begin
     exp_nxt      = exp_r;
     episode_nxt  = episode_r;
@@ -397,8 +402,10 @@ module mh_retry
       if (i_clean) begin
         exp_nxt = '0;
       end
-    end else if (o_rx_accept) begin
-      exp_nxt      = exp_r + SEQ_ONE;
+    end else if (rx_in_order) begin
+      if (o_rx_accept) begin
+        exp_nxt = exp_r + SEQ_ONE;
+      end
       episode_nxt  = 1'b0;
       nak_pend_nxt = 1'b0;
     end else if (rx_loss) begin
@@ -502,6 +509,9 @@ module mh_retry
   a_replay_ptr_in_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       read_issue |-> (read_seq - acked_r - SEQ_ONE) < outstanding);
+
+  a_accept_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rx_accept |-> rx_in_order);
 
   a_accept_checked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

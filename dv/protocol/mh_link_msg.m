@@ -359,10 +359,13 @@ begin
     return;
   end;
 
+  -- A good word at exp ends the episode, a NUL as well as an accepted flit
   d := seq_dist(ends[s].exp, w.seq);
+  if d = 0 then
+    ends[s].in_episode := false;
+  end;
   if w.kind = W_SEQ & d = 0 then
     ends[s].exp := seq_add(ends[s].exp, 1);
-    ends[s].in_episode := false;
     if w.has_msg then
       if ends[s].rx_count = RX_MSGS then
         error "receive buffer overflow";

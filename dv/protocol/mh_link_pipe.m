@@ -13,6 +13,7 @@ const
   CRET_MAX: 1;
   MSG_IDS: 4;
   PHY_DELAY: 1;
+  EPISODE_ANY_WORD: false;
 
 type
   seq_t: 0..SEQ_MOD-1;
@@ -68,6 +69,7 @@ var
 
   -- Checker state
   b_next_accept: id_t;
+  b_naked: boolean;  -- B has sent a NAK since its last accept or corrupted word
   a_msgs_in_flight: 0..SEQ_MOD;
   b_cret_in_flight: 0..SEQ_MOD * CRET_MAX;
 
@@ -124,6 +126,7 @@ begin
   w := b_rx_word;
   if w.valid then
     if w.kind = W_BAD then
+      b_naked := false;
       if !b_in_episode then
         b_in_episode := true;
         b_nak_due := true;
@@ -136,7 +139,12 @@ begin
       if w.nak then
         error "NAK on the uncorrupted direction";
       end;
+      -- A good word at exp ends the episode, a NUL as well as an accepted flit.
+      -- EPISODE_ANY_WORD ends it on every good word, a seeded fault.
       d := seq_dist(b_exp, w.seq);
+      if d = 0 | EPISODE_ANY_WORD then
+        b_in_episode := false;
+      end;
       if w.kind = W_SEQ & d = 0 then
         b_accept := true;
         b_accept_msg := w.msg;
@@ -172,7 +180,7 @@ begin
     b_rx_buf[b_rx_count] := b_accept_msg;
     b_rx_count := b_rx_count + 1;
     b_exp := seq_add(b_exp, 1);
-    b_in_episode := false;
+    b_naked := false;
     a_msgs_in_flight := a_msgs_in_flight - 1;
   end;
 
@@ -336,6 +344,12 @@ begin
     error "A sends no NAK";
   end;
   a_tx_word := a_word_nxt;
+  if b_nak_due then
+    if b_naked then
+      error "second NAK without a new loss";
+    end;
+    b_naked := true;
+  end;
   b_word_nxt.nak := b_nak_due;
   b_nak_due := false;
   b_tx_word := b_word_nxt;
@@ -374,6 +388,7 @@ begin
   b_acked := SEQ_MOD - 1;
   clear_word(b_tx_word);
   b_next_accept := 0;
+  b_naked := false;
   a_msgs_in_flight := 0;
   b_cret_in_flight := 0;
 end;
@@ -405,6 +420,9 @@ cover "ack arrives as a replay starts"
 
 cover "ack arrives during a replay read"
   a_replaying & a_rd_pending & a_rx_word.valid & seq_dist(a_acked, a_rx_word.ack) > 0;
+
+cover "episode ended by a NUL at exp"
+  b_rx_word.valid & b_rx_word.kind = W_NUL & b_rx_word.seq = b_exp & b_in_episode;
 
 cover "NAK when a timeout is possible"
   a_rx_word.valid & a_rx_word.nak & !a_replaying & outstanding(a_next_seq, a_acked) > 0;

@@ -42,6 +42,8 @@ make_variant() {
     safety-liveness)
       sed -e '/^-- Bring-up cases that must be reachable/,/^-- Progress once faults stop/{/^-- Progress/!d}' \
         "$dst.tmp" > "$dst" ;;
+    all)
+      cp "$dst.tmp" "$dst" ;;
   esac
   rm -f "$dst.tmp"
 }
@@ -134,7 +136,11 @@ run_check msg_no_quiet_restart "$out/msg_no_quiet_restart.m" no 0 "INIT restarts
 
 # Pipeline model with its covers and progress
 cp "$here/mh_link_pipe.m" "$out/pipe.m"
-run_check pipe "$out/pipe.m" yes 4
+run_check pipe "$out/pipe.m" yes 5
+
+# Pipeline model that ends an episode on any good word, which must send a second NAK
+make_variant "$here/mh_link_pipe.m" "$out/pipe_any_word.m" all EPISODE_ANY_WORD=true
+run_check pipe_any_word "$out/pipe_any_word.m" no 0 "second NAK without a new loss"
 
 # Report
 echo "model: summary"

@@ -103,6 +103,8 @@ struct Config {
   bool error_free = false;
   // NAKs aimed at the cycle in which the replay timeout expires
   long nak_timeout_episodes = 0;
+  // Corrupted idle words, each followed by a corrupted flit
+  long idle_nak_episodes = 0;
 };
 
 enum class LinkState { kDown, kInit, kCleaning, kCleaned, kActive };
@@ -206,6 +208,7 @@ class Bench {
 
   int run();
   int run_nak_timeout();
+  int run_idle_nak();
 
  private:
   void fail(int s, const char* what, long detail = 0) {
@@ -243,6 +246,7 @@ class Bench {
   long forged_ = 0;
   bool link_drop_ = false;
   bool aim_[2] = {false, false};  // corrupt the next sequenced word from this side
+  bool aim_nul_[2] = {false, false};  // corrupt the next NUL from this side
   int aimed_seq_ = -1;
   long nak_cycle_ = -1;
   long nak_waited_ = -1;
@@ -336,6 +340,10 @@ Word Bench::receive_word(int s, bool& valid) {
     corrupt = true;
     aim_[from] = false;
     aimed_seq_ = seq_of(hdr);
+  }
+  if (aim_nul_[from] && fmt_of(hdr) == kFmtNul) {
+    corrupt = true;
+    aim_nul_[from] = false;
   }
 
   // Replace a word with a forged one that has a good CRC
@@ -446,7 +454,7 @@ void Bench::check_receive(int s, const Word& rx, bool rx_valid) {
     nak_cycle_ = cycle_;
     nak_waited_ = cycle_ - side.timer_base - 1;
     if (outstanding != 0 && nak_waited_ >= limit) ++coincidences_;
-    if (check_nak_start_) side.nak_replay_from = mod64(ack + 1);
+    if (check_nak_start_ && mod64(ack + 1) != side.next_seq) side.nak_replay_from = mod64(ack + 1);
   }
   const bool req_ok = mod64(side.req_seq - 1 - side.acked) <= outstanding;
   side.expect_crc_err = rx_valid && !crc_ok;
@@ -511,8 +519,9 @@ void Bench::check_receive(int s, const Word& rx, bool rx_valid) {
       side.next_seq = 0;
       side.copy_valid.fill(false);
     }
-  } else if (accept) {
-    side.exp = mod64(side.exp + 1);
+  } else if (check && dist == 0) {
+    // A good NUL or flit at exp ends the episode
+    if (accept) side.exp = mod64(side.exp + 1);
     side.episode = false;
     side.nak_pend = false;
   } else if (loss) {
@@ -928,6 +937,57 @@ int Bench::run_nak_timeout() {
   return 0;
 }
 
+// Corrupt an idle NUL, then the first flit after a stretch of good NULs, and expect a NAK
+// replay for the flit with the same round trip as for a flit alone
+int Bench::run_idle_nak() {
+  std::printf("tb_retry: case %s, delay %d, %ld episodes\n", cfg_.name.c_str(), cfg_.delay,
+              cfg_.idle_nak_episodes);
+  cfg_.load[0] = cfg_.load[1] = 0.0;
+  for (int s = 0; s < 2; ++s) start_reset(s);
+  wait_drained();
+  check_nak_start_ = true;
+
+  // Measure the NAK round trip of a flit alone
+  long alone = 0;
+  bool running = errors_ == 0 && nak_episode(alone);
+  std::printf("tb_retry: NAK round trip of a flit alone %ld cycles\n", alone);
+
+  Side& a = side_[0];
+  Side& b = side_[1];
+  for (long n = 0; n < cfg_.idle_nak_episodes && running; ++n) {
+    // Corrupt one NUL from A, which B answers with one NAK and A replays nothing
+    const long naks_sent = b.naks_sent;
+    const long naks_rcvd = a.naks_rcvd;
+    const long replays = a.replays;
+    aim_nul_[0] = true;
+    const long idle = 4 * cfg_.delay + 10 + 25 * n;
+    for (long i = 0; i < idle; ++i) cycle(false, false);
+    if (aim_nul_[0]) fail(0, "no NUL from side A to corrupt");
+    std::printf("tb_retry: cycle %ld, corrupted NUL %ld, %ld idle cycles, NAKs sent by B %ld\n",
+                cycle_, n, idle, b.naks_sent - naks_sent);
+    if (b.naks_sent - naks_sent != 1) fail(1, "NAKs sent for a corrupted NUL", b.naks_sent - naks_sent);
+    if (a.naks_rcvd - naks_rcvd != 1) fail(0, "NAKs received for a corrupted NUL", a.naks_rcvd - naks_rcvd);
+    if (a.replays != replays) fail(0, "replay after the NAK of a corrupted NUL", a.replays - replays);
+
+    // The flit after the good NULs must be NAKed, not timed out
+    long again = 0;
+    running = nak_episode(again);
+    if (running && again != alone) fail(0, "NAK round trip after a corrupted NUL", again);
+  }
+
+  long timeouts = 0;
+  for (const auto& side : side_) timeouts += side.timeouts;
+  std::printf("tb_retry: %ld idle episodes, replay timeouts %ld\n", cfg_.idle_nak_episodes, timeouts);
+  if (timeouts != 0) fail(0, "replay timeouts after corrupted idle words", timeouts);
+  for (auto& side : side_) side.dut->final();
+  if (errors_ != 0) {
+    std::printf("FAIL tb_retry %s: %ld errors\n", cfg_.name.c_str(), errors_);
+    return 1;
+  }
+  std::printf("PASS tb_retry %s\n", cfg_.name.c_str());
+  return 0;
+}
+
 bool make_config(const std::string& name, Config& cfg) {
   cfg.name = name;
   if (name == "clean") {
@@ -1022,6 +1082,11 @@ bool make_config(const std::string& name, Config& cfg) {
     cfg.cycles = 0;
     cfg.timeout = 1000;
     cfg.nak_timeout_episodes = 20;
+  } else if (name == "idlenak") {
+    cfg.delay = 6;
+    cfg.cycles = 0;
+    cfg.timeout = 1000;
+    cfg.idle_nak_episodes = 8;
   } else if (name == "forge") {
     cfg.delay = 4;
     cfg.cycles = 30000;
@@ -1050,5 +1115,6 @@ int main(int argc, char** argv) {
     return 2;
   }
   Bench bench(cfg, context.get());
+  if (cfg.idle_nak_episodes > 0) return bench.run_idle_nak();
   return cfg.nak_timeout_episodes > 0 ? bench.run_nak_timeout() : bench.run();
 }

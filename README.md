@@ -117,7 +117,7 @@ assertions on, including the block invariants at the end of `mh_d2d`
 (remote and local credits never exceed the buffers they protect, and every
 crossing read finds the slot written for its index).
 
-`make test` runs 6 unit tests and 106 top-level cases. They cover traffic at
+`make test` runs 7 unit tests and 106 top-level cases. They cover traffic at
 fractional ratio pairs, corruption and replay, NAK and timeout meeting in one
 cycle, sequence wrap, PHY delays from 0 to 32, bring-up with skew, corrupted
 INITs and words held across a link drop, retrain causes, ratio changes with
@@ -150,8 +150,10 @@ given in `dv/mutants/table.tsv`.
 with words in flight across restarts and link drops, its transmit-receive
 pipeline, and the register crossing handshake in rumur. Every checker decides
 within five minutes, and two checkers without the bring-up quiet window find
-the stale-word failures that the window prevents. What the models found and
-what they leave out is in `doc/interface.rst`, section Model-checked rules.
+the stale-word failures that the window prevents. A pipeline checker whose NAK
+episodes end on any good word must find a second NAK for one loss. What the
+models found and what they leave out is in `doc/interface.rst`, section
+Model-checked rules.
 
 ## Synthesis
 
