@@ -676,8 +676,9 @@ acked + 1:
 
 - when it receives a NAK (the NAK's ack is applied first),
 - when the oldest outstanding flit has waited REPLAY_TIMEOUT link cycles
-  without being acknowledged (the timer restarts when the ack advances and
-  when a replay starts), and
+  without being acknowledged (the timer restarts from zero when the ack
+  advances, is held at zero from a replay trigger until the replay has sent
+  its last flit, and counts again from the cycle after that), and
 - after a bring-up without a fresh side, from the far side's exp_seq.
 
 New flits wait until the replay is complete. A replay starts in the link
@@ -687,8 +688,12 @@ restarts it. A lost NAK is recovered by the timeout.
 
 The timer runs only while flits are outstanding and the link is active, and a
 REPLAY_TIMEOUT of 0 is taken as 256. With a REPLAY_LIMIT of L, the (L+1)-th NAK
-or timeout replay since the ack last advanced still goes out and also starts a
-retrain.
+or timeout replay since the ack last advanced starts and requests a retrain.
+The retrain closes the transmit path before the first replayed flit, so only
+the leading NUL of that replay goes out. The replay of the following bring-up
+resends the flits, unless the bring-up is fresh and discards them. CNT_REPLAY
+counts the replay that reached the limit, and CNT_REPLAYED_FLIT counts none of
+its words. The bring-up replay is counted in both like any other replay.
 
 A NAK episode starts with a bad CRC or a gap while the link is active. It ends
 on a good NUL or sequenced flit whose seq equals exp, at a clean-up, or when the
