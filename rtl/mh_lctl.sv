@@ -3,9 +3,10 @@
 module mh_lctl
   import mh_pkg::*;
 #(
-    parameter int unsigned RETRAIN_CYCLES = 64,
-    parameter int unsigned INIT_TIMEOUT   = 1024,
-    parameter int unsigned BRINGUP_QUIET  = 128
+    parameter  int unsigned RETRAIN_CYCLES = 64,
+    parameter  int unsigned INIT_TIMEOUT   = 1024,
+    parameter  int unsigned BRINGUP_QUIET  = 128,
+    localparam int unsigned PROTO_SOURCES  = 2
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -19,21 +20,21 @@ module mh_lctl
     output logic                 o_rx_valid,
 
     // Link layer
-    output logic                    o_link_active,
-    output logic                    o_send_init,
-    output logic                    o_init_fresh,
-    output logic                    o_init_cleaned,
-    output logic                    o_clean,
-    output logic                    o_replay_req,
-    output logic     [SEQ_BITS-1:0] o_replay_seq,
-    input  logic                    i_rx_good,
-    input  logic                    i_rx_init,
+    output logic                         o_link_active,
+    output logic                         o_send_init,
+    output logic                         o_init_fresh,
+    output logic                         o_init_cleaned,
+    output logic                         o_clean,
+    output logic                         o_replay_req,
+    output logic     [     SEQ_BITS-1:0] o_replay_seq,
+    input  logic                         i_rx_good,
+    input  logic                         i_rx_init,
     // Only the flags and the expected sequence number of an INIT are used
     /* verilator lint_off UNUSEDSIGNAL */
-    input  mh_init_t                i_rx_init_info,
+    input  mh_init_t                     i_rx_init_info,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                    i_retrain_req,
-    input  logic     [         1:0] i_proto_err,
+    input  logic                         i_retrain_req,
+    input  logic     [PROTO_SOURCES-1:0] i_proto_err,
 
     // Registers
     input  logic           i_link_en,
@@ -117,11 +118,11 @@ module mh_lctl
     end
   end
 
-  assign rx_open = (state_r != LINK_INIT) || (deaf_r == DEAF_BITS'(BRINGUP_QUIET));
+  assign rx_open   = (state_r != LINK_INIT) || (deaf_r == DEAF_BITS'(BRINGUP_QUIET));
 
   // Received word classes
-  assign good_init  = i_rx_init & rx_open;
-  assign good_flit  = i_rx_good & rx_open;
+  assign good_init = i_rx_init & rx_open;
+  assign good_flit = i_rx_good & rx_open;
 
   // Count bring-up cycles without a good INIT. A far side that is already active sends
   // only NUL and sequenced flits, which this side ignores before its clean-up, so without
@@ -380,8 +381,7 @@ module mh_lctl
     state_r == LINK_INIT && prev_state_r != LINK_INIT |-> deaf_r == '0);
 
   a_quiet_bounded :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    deaf_r <= DEAF_BITS'(BRINGUP_QUIET));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) deaf_r <= DEAF_BITS'(BRINGUP_QUIET));
 
   a_quiet_holds_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

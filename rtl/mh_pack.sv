@@ -41,7 +41,8 @@ module mh_pack
 
   localparam int unsigned COUNT_BITS = $clog2(FLIT_SLOTS + 1);
   localparam int unsigned SUM_BITS = RCRED_BITS + 1;
-  localparam int unsigned DROP_BITS = 3;
+  // The pending pulses and one step of a null-drop total each fit in NDROP_BITS
+  localparam int unsigned DROP_BITS = NDROP_BITS + 1;
 
   // Queue heads
   logic [CHANNELS-1:0] wr_en;
@@ -313,8 +314,11 @@ module mh_pack
       owed_r[CH_MSG] <= SUM_BITS'(RX_CREDITS) && owed_r[CH_STR] <= SUM_BITS'(RX_CREDITS));
 
   // Drop pulses keep up
+  localparam int unsigned DROP_PENDING_MAX = (1 << NDROP_BITS) - 1;
+
   a_drop_pending :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) drop_pending_r < DROP_BITS'(4));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      drop_pending_r <= DROP_BITS'(DROP_PENDING_MAX));
 
   // One read covers one fabric edge, which drops at most one transfer
   for (genvar ch = 0; ch < CHANNELS; ch++) begin : g_drop_assert

@@ -1,8 +1,10 @@
 // Single-port RAM wrapper
 
-module mh_ram_sp #(
-    parameter int unsigned DEPTH = 64,
-    parameter int unsigned WIDTH = 467,
+module mh_ram_sp
+  import mh_pkg::*;
+#(
+    parameter int unsigned DEPTH = REPLAY_DEPTH,
+    parameter int unsigned WIDTH = REPLAY_BITS,
     localparam int unsigned ADDR_BITS = $clog2(DEPTH)
 ) (
     input  logic                 i_clk,
@@ -59,6 +61,13 @@ module mh_ram_sp #(
       end
     end
   end
+
+  // Access checks
+  a_access_known :
+  assert property (@(posedge i_clk) i_en |-> !$isunknown({i_we, i_addr}));
+
+  a_addr_range :
+  assert property (@(posedge i_clk) i_en |-> 32'(i_addr) < DEPTH);
 
 `endif
 

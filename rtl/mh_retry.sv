@@ -2,7 +2,10 @@
 
 module mh_retry
   import mh_pkg::*;
-(
+#(
+    localparam int unsigned TIMER_BITS = 16,
+    localparam int unsigned COUNT_BITS = 8
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -33,8 +36,8 @@ module mh_retry
     output mh_init_t                 o_rx_init_info,
 
     // Configuration
-    input logic [15:0] i_replay_timeout,
-    input logic [ 7:0] i_replay_limit,
+    input logic [TIMER_BITS-1:0] i_replay_timeout,
+    input logic [COUNT_BITS-1:0] i_replay_limit,
 
     // Status and events
     output logic              o_retrain_req,
@@ -49,8 +52,7 @@ module mh_retry
 );
 
   localparam int unsigned RHDR_BITS = $bits(mh_rhdr_t);
-  localparam int unsigned TIMER_BITS = 16;
-  localparam int unsigned COUNT_BITS = 8;
+  localparam int unsigned FMT_SUM_BITS = $clog2(2 * FLIT_SLOTS + 1);
   localparam logic [TIMER_BITS-1:0] TIMEOUT_DEFAULT = TIMER_BITS'(256);
   localparam logic [SEQ_BITS-1:0] SEQ_ONE = SEQ_BITS'(1);
   localparam logic [SEQ_BITS-1:0] SEQ_LAST = '1;
@@ -94,6 +96,7 @@ module mh_retry
   logic                        rx_good;
   logic                        rx_is_nul;
   logic                        rx_is_init;
+  logic     [FMT_SUM_BITS-1:0] rx_slot_sum;
   logic                        rx_is_seqd;
   logic                        rx_rsvd;
   logic                        rx_check;
@@ -174,7 +177,8 @@ module mh_retry
   assign rx_good        = i_rx_valid & rx_crc_ok;
   assign rx_is_nul      = {rx_hdr.n0, rx_hdr.n1} == FMT_NUL;
   assign rx_is_init     = {rx_hdr.n0, rx_hdr.n1} == FMT_INIT;
-  assign rx_is_seqd     = ({1'b0, rx_hdr.n0} + {1'b0, rx_hdr.n1}) <= 4'd7;
+  assign rx_slot_sum    = FMT_SUM_BITS'(rx_hdr.n0) + FMT_SUM_BITS'(rx_hdr.n1);
+  assign rx_is_seqd     = rx_slot_sum <= FMT_SUM_BITS'(FLIT_SLOTS);
   assign rx_rsvd        = rx_good & ~rx_is_nul & ~rx_is_init & ~rx_is_seqd;
 
   assign o_rx_good      = rx_good & (rx_is_nul | rx_is_seqd);
@@ -329,7 +333,7 @@ module mh_retry
 
   assign ram_rhdr = mh_rhdr_t'(ram_rdata[RHDR_BITS-1:0]);
 
-  // Hold new flits in the request cycle so the replay goes out first
+  // Hold new flits in the cycle of a bring-up request, whose replay must go out first
   assign o_body_ready = tx_open & ~i_clean & ~i_replay_req & ~replay_r & ~window_full;
 
   // Choose the next word, INIT first
