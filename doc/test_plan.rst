@@ -85,7 +85,9 @@ Fabric ports
      - ``top_stream_null``
      - ``c_axis_null_last``
    * - Null transfer without TLAST, dropped and counted
-     - ``top_stream_null``
+     - ``top_stream_null``, and across a fabric reset and ratio changes
+       ``top_reset_fabric_null_drop_7_8``, ``top_reset_fabric_null_drop_8_31``
+       and ``top_ratio_change_null_drop_7_8``
      - ``c_axis_null_drop``, ``c_null_drop``
    * - Receive ready held low while the other channel keeps its rate
      - ``top_blocked_msg``, ``top_blocked_axis``, ``top_backpressure``
@@ -214,6 +216,10 @@ Link protocol
    * - Replay on the timeout after a lost NAK
      - ``top_corrupt_tail_nak``
      - ``c_timeout_replay``
+   * - A corrupted idle word, then a corrupted flit after good NULs, recovered
+       by a NAK with no timeout
+     - ``unit_retry_idle_nak``
+     - none, checked by the test
    * - 63 flits outstanding, window full
      - ``unit_retry``
      - ``c_window_full``

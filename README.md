@@ -153,8 +153,10 @@ given in `dv/mutants/table.tsv`.
 with words in flight across restarts and link drops, its transmit-receive
 pipeline, and the register crossing handshake in rumur. Every checker decides
 within five minutes, and two checkers without the bring-up quiet window find
-the stale-word failures that the window prevents. What the models found and
-what they leave out is in `doc/interface.rst`, section Model-checked rules.
+the stale-word failures that the window prevents. A pipeline checker whose NAK
+episodes end on any good word must find a second NAK for one loss. What the
+models found and what they leave out is in `doc/interface.rst`, section
+Model-checked rules.
 
 ## Synthesis
 
