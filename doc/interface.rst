@@ -688,7 +688,10 @@ restarts it. A lost NAK is recovered by the timeout.
 
 The timer runs only while flits are outstanding and the link is active, and a
 REPLAY_TIMEOUT of 0 is taken as 256. With a REPLAY_LIMIT of L, the (L+1)-th NAK
-or timeout replay since the ack last advanced starts and requests a retrain.
+or timeout replay since the count last cleared starts and requests a retrain.
+The count clears when the ack advances, at a clean-up and at every bring-up
+replay request, so each bring-up, a retrain's included, allows L more replays
+before the next retrain.
 The retrain closes the transmit path before the first replayed flit, so only
 the leading NUL of that replay goes out. The replay of the following bring-up
 resends the flits, unless the bring-up is fresh and discards them. CNT_REPLAY
