@@ -3,6 +3,7 @@ rtl/mh_regs_pkg.sv
 rtl/mh_crc32_pkg.sv
 rtl/mh_sync.sv
 rtl/mh_ram_sp.sv
+rtl/mh_rf.sv
 rtl/mh_xing.sv
 rtl/mh_rseq.sv
 rtl/mh_rstc.sv

@@ -16,7 +16,7 @@ echo "pack: building in $build"
 verilator --binary --timing --assert -Wall \
   --x-assign unique --x-initial unique \
   -j 2 --Mdir "$build/obj" --top-module tb_mh_pack -o tb_mh_pack \
-  dv/unit/pack/tb_mh_pack.vlt rtl/mh_pkg.sv rtl/mh_pack_txq.sv rtl/mh_pack_arb.sv rtl/mh_pack.sv \
+  dv/unit/pack/tb_mh_pack.vlt rtl/mh_pkg.sv rtl/mh_rf.sv rtl/mh_pack_txq.sv rtl/mh_pack_arb.sv rtl/mh_pack.sv \
   dv/unit/pack/tb_mh_pack.sv >"$build/build.log" 2>&1 || {
   tail -n 40 "$build/build.log"
   echo "FAIL pack: build"
