@@ -148,20 +148,24 @@ module mh_unpack_rxbuf
 
   // Store the beats, eight banks written in one cycle
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
-    logic [ BEAT_BITS-1:0] data_mem[BANK_ROWS];
-    logic [STORE_BITS-1:0] mark_mem[BANK_ROWS];
+    logic [STORE_BITS-1:0] stored_mark;
 
-    always_ff @(posedge i_clk) begin
-      if (write_en[bank]) begin
-        data_mem[write_row[bank]] <= write_data[bank];
-        mark_mem[write_row[bank]] <= write_mark[bank][STORE_BITS-1:0];
-      end
-    end
+    mh_rf #(
+        .WIDTH(BEAT_BITS + STORE_BITS),
+        .DEPTH(BANK_ROWS),
+        .READS(1)
+    ) u_rf (
+        .i_clk  (i_clk),
+        .i_we   (write_en[bank]),
+        .i_waddr(write_row[bank]),
+        .i_wdata({write_data[bank], write_mark[bank][STORE_BITS-1:0]}),
+        .i_raddr(read_row[bank]),
+        .o_rdata({read_data[bank], stored_mark})
+    );
 
-    assign read_data[bank] = data_mem[read_row[bank]];
     always_comb begin
       read_mark[bank] = MARK_NONE;
-      read_mark[bank][STORE_BITS-1:0] = mark_mem[read_row[bank]];
+      read_mark[bank][STORE_BITS-1:0] = stored_mark;
     end
   end
 
