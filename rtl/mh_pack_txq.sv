@@ -45,6 +45,12 @@ module mh_pack_txq
   localparam int unsigned MESSAGE_BITS = $clog2(TXQ_CREDITS + 1);
   localparam int unsigned TAIL_BEATS = MSG_BEATS - 1;
 
+  // Read ports of each bank
+  localparam int unsigned BANK_READS = 3;
+  localparam int unsigned READ_HEAD = 0;
+  localparam int unsigned READ_NEXT = 1;
+  localparam int unsigned READ_TAIL = 2;
+
   localparam int unsigned VIEW = 2 * FLIT_SLOTS;
   localparam int unsigned VIEW_BITS = $clog2(VIEW);
 
@@ -62,9 +68,6 @@ module mh_pack_txq
     logic [BEAT_BITS-1:0] data;
     flags_t               flags;
   } beat_t;
-
-  // Beat storage is not reset because every beat is written before it is read
-  beat_t store_r[BANKS][ROWS];
 
   // Write, build and take pointers
   logic [PTR_BITS-1:0] wr_ptr_r;
@@ -96,6 +99,7 @@ module mh_pack_txq
   // Head read lanes
   logic [BANK_BITS-1:0] build_bank;
   logic [ROW_BITS-1:0] rd_row[BANKS];
+  logic [ROW_BITS-1:0] next_row[BANKS];
   beat_t bank_out[BANKS];
   flags_t bank_next[BANKS];
 
@@ -108,7 +112,10 @@ module mh_pack_txq
 
   // Clean-up tail
   logic [PTR_BITS-1:0] tail_ptr;
-  beat_t tail[TAIL_BEATS];
+  logic [BANK_BITS-1:0] tail_bank;
+  logic [ROW_BITS-1:0] tail_row[BANKS];
+  flags_t bank_tail[BANKS];
+  flags_t tail[TAIL_BEATS];
   logic tail_pending;
   logic [PTR_BITS-1:0] tail_skip;
 
@@ -149,12 +156,39 @@ module mh_pack_txq
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    for (int b = 0; b < BANKS; b++) begin
-      if (wr_bank_en[b]) begin
-        store_r[b][wr_row[b]] <= wr_beat[b];
-      end
+  // Store the beats in one register file per bank
+  // The storage is not reset. The window and the tail look-up read rows that were
+  // never written, and drop those beats because they lie at or past the write pointer.
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank
+    logic [BANK_READS-1:0][ROW_BITS-1:0] read_row;
+    logic [BANK_READS-1:0][$bits(beat_t)-1:0] read_data;
+    beat_t read_beat[BANK_READS];
+
+    mh_rf #(
+        .WIDTH($bits(beat_t)),
+        .DEPTH(ROWS),
+        .READS(BANK_READS)
+    ) u_rf (
+        .i_clk  (i_clk),
+        .i_we   (wr_bank_en[b]),
+        .i_waddr(wr_row[b]),
+        .i_wdata(wr_beat[b]),
+        .i_raddr(read_row),
+        .o_rdata(read_data)
+    );
+
+    // Read the head row, the row after it and the tail row
+    assign read_row[READ_HEAD] = rd_row[b];
+    assign read_row[READ_NEXT] = next_row[b];
+    assign read_row[READ_TAIL] = tail_row[b];
+    for (genvar port = 0; port < BANK_READS; port++) begin : g_port
+      assign read_beat[port] = read_data[port];
     end
+
+    // Take whole beats at the head and only the flags elsewhere
+    assign bank_out[b]  = read_beat[READ_HEAD];
+    assign bank_next[b] = read_beat[READ_NEXT].flags;
+    assign bank_tail[b] = read_beat[READ_TAIL].flags;
   end
 
   // Select each bank's row, then rotate the banks into head order
@@ -162,10 +196,12 @@ module mh_pack_txq
 
   always_comb begin
     for (int b = 0; b < BANKS; b++) begin
-      rd_row[b] = build_ptr_r[ADDR_BITS-1:BANK_BITS] + ROW_BITS'(BANK_BITS'(b) < build_bank);
-      bank_out[b] = store_r[b][rd_row[b]];
-      bank_next[b] = store_r[b][rd_row[b]+1'b1].flags;
+      rd_row[b]   = build_ptr_r[ADDR_BITS-1:BANK_BITS] + ROW_BITS'(BANK_BITS'(b) < build_bank);
+      next_row[b] = rd_row[b] + 1'b1;
     end
+  end
+
+  always_comb begin
     for (int i = 0; i < FLIT_SLOTS; i++) begin
       o_head_data[i] = bank_out[build_bank+BANK_BITS'(i)].data;
     end
@@ -201,10 +237,16 @@ module mh_pack_txq
     end
   end
 
-  // Window flags are not reset because a reload follows reset and every clean-up
+  // Register the window flags
   always_ff @(posedge i_clk) begin
-    for (int i = 0; i < FLIT_SLOTS; i++) begin
-      window_r[i] <= window_nxt[i];
+    if (!i_rst_n) begin
+      for (int i = 0; i < FLIT_SLOTS; i++) begin
+        window_r[i] <= '0;
+      end
+    end else begin
+      for (int i = 0; i < FLIT_SLOTS; i++) begin
+        window_r[i] <= window_nxt[i];
+      end
     end
   end
 
@@ -247,23 +289,25 @@ module mh_pack_txq
   end
 
   // Find the unsent tail of a message already started on the link
-  assign tail_ptr = i_take ? build_ptr_r : take_ptr_r;
+  assign tail_ptr  = i_take ? build_ptr_r : take_ptr_r;
+  assign tail_bank = tail_ptr[BANK_BITS-1:0];
 
   always_comb begin
-    logic [ADDR_BITS-1:0] addr;
+    for (int b = 0; b < BANKS; b++) begin
+      tail_row[b] = tail_ptr[ADDR_BITS-1:BANK_BITS] + ROW_BITS'(BANK_BITS'(b) < tail_bank);
+    end
     for (int i = 0; i < TAIL_BEATS; i++) begin
-      addr = tail_ptr[ADDR_BITS-1:0] + ADDR_BITS'(i);
-      tail[i] = store_r[addr[BANK_BITS-1:0]][addr[ADDR_BITS-1:BANK_BITS]];
+      tail[i] = bank_tail[tail_bank+BANK_BITS'(i)];
     end
   end
 
-  assign tail_pending = (wr_ptr_r != tail_ptr) && !tail[0].flags.sop;
+  assign tail_pending = (wr_ptr_r != tail_ptr) && !tail[0].sop;
 
   always_comb begin
     tail_skip = '0;
     if (tail_pending) begin
       for (int i = TAIL_BEATS - 1; i >= 0; i--) begin
-        if (tail[i].flags.eop) begin
+        if (tail[i].eop) begin
           tail_skip = PTR_BITS'(i + 1);
         end
       end
