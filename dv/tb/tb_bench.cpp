@@ -506,37 +506,46 @@ void Bench::phy_capture(int d) {
     } while (mh::flit_crc_ok(w.bytes));
     words_corrupted[d]++;
   }
-  follow_recoveries(d, f, w.corrupt);
+  bool fresh = new_flit || (f.nul() && f.seq == wire[d]->next_seq());
+  follow_recoveries(d, f, w.corrupt, fresh);
   phy_[1 - d].push_back(w);
 }
 
-// Open a recovery at a corrupted word, and close one once the receiver's ack covers its flit
-void Bench::follow_recoveries(int d, const mh::Flit &f, bool corrupt) {
+// Open a recovery at a corrupted word. It is acked once the receiver's ack covers its flit,
+// and closed at the sender's first word after that which is not part of a replay.
+void Bench::follow_recoveries(int d, const mh::Flit &f, bool corrupt, bool fresh) {
   auto distance = [](int from, int to) { return (to - from + mh::kSeqMod) % mh::kSeqMod; };
   if (f.init()) return;
 
-  // Note the receiver's NAKs, and the acks that end a recovery
+  // Note the receiver's NAKs and acks, and the end of the sender's replay
   for (Recovery &r : recoveries) {
-    if (r.sender == d || r.closed != UINT64_MAX) continue;
+    if (r.closed != UINT64_MAX) continue;
+    if (r.sender == d) {
+      if (r.acked != UINT64_MAX && fresh) r.closed = link_edge_;
+      continue;
+    }
+    if (r.acked != UINT64_MAX) continue;
     if (f.nak) r.naks.emplace_back(link_edge_, corrupt);
-    if (distance(r.base_ack, f.ack) >= distance(r.base_ack, r.seq)) r.closed = link_edge_;
+    if (distance(r.base_ack, f.ack) >= distance(r.base_ack, r.seq)) r.acked = link_edge_;
   }
   if (f.nak) last_nak_ack_[d] = f.ack;
   if (!corrupt) return;
 
-  // Name the flit that the receiver must accept, its next one for a NUL or a duplicate
+  // Name the flit that the receiver must accept. A NUL carries no flit, and its seq names
+  // one that may not be sent yet, so a NUL and a duplicate name the first flit not yet acked.
   Recovery r;
   r.sender = d;
   r.sent = link_edge_;
   r.base_ack = wire[1 - d]->ack_seen();
   r.nul = f.nul();
   int ahead = distance(r.base_ack, f.seq);
-  bool outstanding = ahead >= 1 && ahead <= distance(r.base_ack, wire[d]->next_seq());
-  r.seq = outstanding ? f.seq : (r.base_ack + 1) % mh::kSeqMod;
+  bool outstanding = ahead >= 1 && ahead < distance(r.base_ack, wire[d]->next_seq());
+  r.seq = outstanding && !r.nul ? f.seq : (r.base_ack + 1) % mh::kSeqMod;
 
   // A lost replay of the flit that the receiver's last NAK asked for gets no second NAK
   int nak_ack = last_nak_ack_[1 - d];
-  r.nak_spent = nak_ack >= 0 && r.base_ack == nak_ack && r.seq == (nak_ack + 1) % mh::kSeqMod;
+  r.nak_spent = !r.nul && nak_ack >= 0 && r.base_ack == nak_ack &&
+                r.seq == (nak_ack + 1) % mh::kSeqMod;
   recoveries.push_back(r);
 }
 

@@ -116,6 +116,7 @@ struct RxPort {
 };
 
 // A corrupted word and the recovery after it, until the receiver accepts the flit it names
+// and the sender has finished the replay that brought it
 struct Recovery {
   int sender = 0;
   uint64_t sent = 0;
@@ -123,6 +124,7 @@ struct Recovery {
   int base_ack = 0;
   bool nul = false;
   bool nak_spent = false;
+  uint64_t acked = UINT64_MAX;
   uint64_t closed = UINT64_MAX;
   std::vector<std::pair<uint64_t, bool>> naks;
 };
@@ -297,7 +299,7 @@ class Bench {
   void record_offer(int die);
   void phy_capture(int die);
   bool corrupt_word(int die, const mh::Flit &f, bool new_flit);
-  void follow_recoveries(int die, const mh::Flit &f, bool corrupt);
+  void follow_recoveries(int die, const mh::Flit &f, bool corrupt, bool fresh);
   double uniform() { return std::uniform_real_distribution<double>(0.0, 1.0)(rng); }
 
   BenchConfig cfg_;

@@ -573,8 +573,68 @@ bool test_ratio_change(const CaseFile &cf, const BenchConfig &cfg, Bench &bench)
 
   Rat worst;
   Rat worst_recovery;
-  std::set<uint64_t> timeout_recoveries[tb::kDies];
+  std::set<size_t> timeout_recoveries;
   const char *side[2] = {"transmit", "receive"};
+
+  // Tell whether only the replay timeout can end a recovery, from the NAKs sent by a time
+  auto timeout_only = [](const tb::Recovery &r, const Rat &at) {
+    bool nak_sent = false, nak_arrived = false;
+    for (const auto &n : r.naks) {
+      if (at < Rat(int64_t(n.first))) break;
+      nak_sent = true;
+      nak_arrived = nak_arrived || !n.second;
+    }
+    return (nak_sent || r.nak_spent) && !nak_arrived;
+  };
+
+  // Find a recovery open at a time, one that only the timeout can end first
+  auto open_recovery = [&](const Rat &at) -> const tb::Recovery * {
+    const tb::Recovery *found = nullptr;
+    for (const tb::Recovery &r : bench.recoveries) {
+      bool still_open = r.closed == UINT64_MAX || at < Rat(int64_t(r.closed));
+      if (!(Rat(int64_t(r.sent)) <= at) || !still_open) continue;
+      if (timeout_only(r, at)) return &r;
+      if (found == nullptr) found = &r;
+    }
+    return found;
+  };
+
+  // Report a long recovery stall apart, with the words that caused it
+  auto report_recovery = [&](const Rat &stall, const std::string &port, const Rat &from,
+                             const Rat &at, const tb::Recovery &r) {
+    if (stall <= stall_limit) return;
+    if (worst_recovery < stall) worst_recovery = stall;
+    int receiver = 1 - r.sender;
+    bool timeout = timeout_only(r, at);
+    if (timeout) timeout_recoveries.insert(size_t(&r - bench.recoveries.data()));
+    std::string naks;
+    for (const auto &n : r.naks) {
+      naks += " " + std::to_string(n.first) + (n.second ? " (corrupted)" : "");
+    }
+    std::string how;
+    if (timeout && naks.empty()) {
+      how = std::string("die ") + kDieName[receiver] + " had already sent its NAK for this flit, "
+            "so the replay timeout recovered it";
+    } else if (timeout) {
+      how = std::string("NAK from die ") + kDieName[receiver] + " at link cycle" + naks +
+            ", so the replay timeout recovered it";
+    } else if (naks.empty()) {
+      how = "recovered by a replay already under way";
+    } else {
+      how = std::string("NAK from die ") + kDieName[receiver] + " at link cycle" + naks;
+    }
+    printf("    recovery stall of %s link cycles on the %s port from link cycle %s, not "
+           "counted against the change\n",
+           stall.str().c_str(), port.c_str(), from.str().c_str());
+    std::string end = r.acked == UINT64_MAX ? "not yet accepted"
+                      : "accepted by link cycle " + std::to_string(r.acked) +
+                            (r.closed == UINT64_MAX ? ", replay still running"
+                                                    : ", replay over at link cycle " +
+                                                          std::to_string(r.closed));
+    printf("      %s seq %d from die %s corrupted at link cycle %llu, %s, %s\n",
+           r.nul ? "NUL naming" : "flit", r.seq, kDieName[r.sender], (unsigned long long)r.sent,
+           how.c_str(), end.c_str());
+  };
   for (int i = 0; i < changes; i++) {
     int p = ratios[size_t(i) % ratios.size()].first;
     int q = ratios[size_t(i) % ratios.size()].second;
@@ -656,66 +716,37 @@ bool test_ratio_change(const CaseFile &cf, const BenchConfig &cfg, Bench &bench)
           if (!(apply_time < g.second)) continue;
           Rat stall = g.second - g.first - period;
 
-          // Past the restart, a gap may wait on a corrupted word that is not yet accepted and
-          // that no NAK can recover, because every NAK for it was corrupted too or the receiver
-          // had spent its one NAK of the episode on the same flit. Only the replay timeout ends
-          // that, and no change can cause or shorten it, so that part is a recovery stall.
+          // A gap that was already waiting on an open recovery when the change was applied
+          // counts against the change from the apply on, because the change began there
+          Rat start = g.first;
+          const tb::Recovery *before = g.first < apply_time ? open_recovery(apply_time) : nullptr;
+          if (before != nullptr) {
+            start = apply_time;
+            stall = g.second - start - period;
+            report_recovery(apply_time - g.first, port, g.first, apply_time, *before);
+          }
+
+          // Past the restart, the rest of a gap that waits on an open recovery is the
+          // recovery's, because no change can cause or shorten it
           bool before_resume = g.first < resume;
           Rat cut = before_resume ? restart_time : g.first;
-          const tb::Recovery *open = nullptr;
-          if (cut < g.second) {
-            for (const tb::Recovery &r : bench.recoveries) {
-              bool still_open = r.closed == UINT64_MAX || cut < Rat(int64_t(r.closed));
-              if (!(Rat(int64_t(r.sent)) <= cut) || !still_open) continue;
-              bool nak_sent = false, nak_arrived = false;
-              for (const auto &n : r.naks) {
-                if (cut < Rat(int64_t(n.first))) break;
-                nak_sent = true;
-                nak_arrived = nak_arrived || !n.second;
-              }
-              if ((nak_sent || r.nak_spent) && !nak_arrived) {
-                open = &r;
-                break;
-              }
-            }
-          }
+          const tb::Recovery *open = cut < g.second ? open_recovery(cut) : nullptr;
 
           // Hold the change's own part to the limit
           Rat own = stall;
           if (open != nullptr) {
-            own = before_resume ? restart_time - g.first : Rat(0);
+            own = before_resume ? restart_time - start : Rat(0);
+            if (own < Rat(0)) own = Rat(0);
             stall = g.second - cut;
           }
           if (worst < own) worst = own;
           if (change_worst < own) change_worst = own;
           if (stall_limit < own) {
             bench.fail(port + " stalled for " + own.str() + " link cycles from link cycle " +
-                       g.first.str() + " in a ratio change, limit " + stall_limit.str());
+                       start.str() + " in a ratio change, limit " + stall_limit.str());
             return false;
           }
-          if (open == nullptr || stall <= stall_limit) continue;
-
-          // Report a long recovery stall apart, with the words that caused it
-          if (worst_recovery < stall) worst_recovery = stall;
-          int receiver = 1 - open->sender;
-          timeout_recoveries[open->sender].insert(open->sent);
-          std::string naks;
-          for (const auto &n : open->naks) {
-            if (cut < Rat(int64_t(n.first))) break;
-            naks += " " + std::to_string(n.first);
-          }
-          std::string why = naks.empty()
-                                ? std::string("die ") + kDieName[receiver] +
-                                      " had already sent its NAK for this flit"
-                                : std::string("NAK from die ") + kDieName[receiver] +
-                                      " corrupted at link cycle" + naks;
-          printf("    recovery stall of %s link cycles on the %s port from link cycle %s, not "
-                 "counted against the change\n",
-                 stall.str().c_str(), port.c_str(), cut.str().c_str());
-          printf("      %s seq %d from die %s corrupted at link cycle %llu, %s, so the replay "
-                 "timeout recovered it, accepted at link cycle %llu\n",
-                 open->nul ? "NUL naming" : "flit", open->seq, kDieName[open->sender],
-                 (unsigned long long)open->sent, why.c_str(), (unsigned long long)open->closed);
+          if (open != nullptr) report_recovery(stall, port, cut, cut, *open);
         }
       }
     }
@@ -727,14 +758,20 @@ bool test_ratio_change(const CaseFile &cf, const BenchConfig &cfg, Bench &bench)
   printf("  drain\n");
   if (!bench.drain(uint64_t(cf.number("drain", 20000)))) return false;
 
-  // Expect a replay timeout for every recovery stall, read only now so as not to move the traffic
+  // Expect a replay timeout for every recovery stall put down to one, read only now so as not
+  // to move the traffic. Recoveries that one replay ended are counted once.
+  std::set<uint64_t> timeout_ends[tb::kDies];
+  for (size_t index : timeout_recoveries) {
+    const tb::Recovery &r = bench.recoveries[index];
+    timeout_ends[r.sender].insert(r.acked);
+  }
   for (int d = 0; d < tb::kDies; d++) {
-    if (timeout_recoveries[d].empty()) continue;
+    if (timeout_ends[d].empty()) continue;
     uint32_t timeouts = 0;
     if (!tb::read_reg(bench, d, MH_REG_CNT_TIMEOUT, timeouts)) return false;
     printf("  die %s replay timeouts %u, recoveries behind the recovery stalls %zu\n", kDieName[d],
-           timeouts, timeout_recoveries[d].size());
-    if (timeouts < timeout_recoveries[d].size()) {
+           timeouts, timeout_ends[d].size());
+    if (timeouts < timeout_ends[d].size()) {
       bench.fail(std::string("die ") + kDieName[d] + " counted fewer replay timeouts than the "
                  "recovery stalls put down to them");
       return false;
