@@ -65,6 +65,7 @@ Bench::Bench(const BenchConfig &cfg, VerilatedContext *ctx) : cfg_(cfg), ctx_(ct
     for (int k = 0; k < kDomains; k++) reset_until_[d][k] = uint64_t(cfg_.reset_cycles[d]);
     link_reset_from_[d] = Rat(0);
     link_reset_to_[d] = kNever;
+    link_reopen_[d] = kNever;
   }
 
   // Use APB clocks unrelated to the link clock and to each other
@@ -263,21 +264,7 @@ void Bench::post_link() {
     }
     if (reset_request_[d][kLink]) {
       reset_request_[d][kLink] = false;
-      outputs_at_link_reset_[d] = link_outputs(d);
-      dut_[d]->i_lnk_rst_n = 0;
-      in_reset_[d] = true;
-      reset_on_[d][kLink] = true;
-      resets_applied_[d][kLink]++;
-      received[d]->reset();
-      // The ports may accept until the link logic enters reset, at most 2q/p + 4
-      // link edges after the edge that samples the request
-      link_reset_from_[d] =
-          Rat(int64_t(link_edge_) + 1 + 2 * int64_t(fabric[d].q) / int64_t(fabric[d].p) + 4);
-      link_reset_to_[d] = kNever;
-      await_sync_[d] = true;
-      wire[d]->fresh_allowed++;
-      printf("  die %s link reset at link cycle %llu until %llu\n", kDieName[d],
-             (unsigned long long)link_edge_, (unsigned long long)reset_until_[d][kLink]);
+      apply_link_reset(d);
     }
   }
 
@@ -367,10 +354,15 @@ void Bench::post_link() {
     dut_[d]->i_ratio_p = fabric[d].p;
     dut_[d]->i_ratio_q = fabric[d].q;
 
-    // The adapter may accept again only after it has seen the first pulse out of reset
-    if (pulse && !in_reset_[d] && await_sync_[d]) {
+    // The adapter may accept again only after it has seen the first pulse out of reset, and
+    // the priming lap of the restart keeps the transmit ports closed for five fabric edges more
+    if (pulse && !in_reset_[d] && await_sync_[d] && link_edge_ + 1 >= link_leave_min_[d]) {
       await_sync_[d] = false;
-      link_reset_to_[d] = Rat(int64_t(link_edge_) + 1);
+      link_reopen_[d] = Rat(int64_t(link_edge_) + 1);
+      FabricClock c = fabric[d];
+      while (!(Rat(int64_t(link_edge_)) < c.next())) c.advance();
+      for (int edge = 1; edge < 5; edge++) c.advance();
+      link_reset_to_[d] = std::max(link_reopen_[d], c.next());
     }
   }
 
@@ -379,6 +371,33 @@ void Bench::post_link() {
     fail("no message accepted or delivered for " + std::to_string(cfg_.watchdog) +
          " link cycles with " + std::to_string(outstanding()) + " messages outstanding");
   }
+}
+
+// Drive a link reset request low from the current link edge on
+void Bench::apply_link_reset(int d) {
+  outputs_at_link_reset_[d] = link_outputs(d);
+  dut_[d]->i_lnk_rst_n = 0;
+  in_reset_[d] = true;
+  reset_on_[d][kLink] = true;
+  resets_applied_[d][kLink]++;
+  received[d]->reset();
+  // The ports may accept until the link logic enters reset, at most 2q/p + 4
+  // link edges after the edge that samples the request
+  int64_t first = int64_t(link_edge_) + 1;
+  link_reset_from_[d] = Rat(first + 2 * int64_t(fabric[d].q) / int64_t(fabric[d].p) + 4);
+  link_reset_to_[d] = kNever;
+  link_reopen_[d] = kNever;
+
+  // A short request is latched, so the link logic may leave reset no sooner than
+  // four cycles after the first edge that samples it
+  link_leave_min_[d] =
+      std::max(reset_until_[d][kLink] + 1, uint64_t(first) + uint64_t(kLinkResetCycles));
+  link_leave_max_[d] = std::max(reset_until_[d][kLink] + 1,
+                                uint64_t(link_reset_from_[d].num) + uint64_t(kLinkResetCycles));
+  await_sync_[d] = true;
+  wire[d]->fresh_allowed++;
+  printf("  die %s link reset at link cycle %llu until %llu\n", kDieName[d],
+         (unsigned long long)link_edge_, (unsigned long long)reset_until_[d][kLink]);
 }
 
 unsigned Bench::link_outputs(int d) const {
@@ -617,11 +636,18 @@ bool Bench::corrupt_word(int d, const mh::Flit &f, bool new_flit) {
 
 // Resets and deferred checks
 
-void Bench::reset(int die, Domain domain, uint64_t link_cycles) {
-  reset_request_[die][domain] = true;
+void Bench::reset(int die, Domain domain, uint64_t link_cycles, bool at_once) {
   reset_until_[die][domain] = link_edge_ + link_cycles;
 
+  // Drive a link reset at once when asked, so that the next link edge samples it
+  if (domain == kLink && at_once) {
+    apply_link_reset(die);
+    dut_[die]->eval();
+    return;
+  }
+
   // Count a link reset from the edge after the next one, the first to sample it low
+  reset_request_[die][domain] = true;
   if (domain == kLink) reset_until_[die][domain]++;
 }
 
@@ -644,9 +670,10 @@ bool Bench::offer_due(int d, const Rat &edge) const {
   if (in_reset_[d]) return false;
 
   // Ports reopen after the first sync pulse out of reset, at the next boundary until it is seen
-  if (!await_sync_[d]) return link_reset_to_[d] < edge;
+  if (!await_sync_[d]) return link_reopen_[d] < edge;
   FabricClock c = fabric[d];
-  while (!(c.index == 0 && c.start >= int64_t(next_link_))) c.advance();
+  int64_t earliest = std::max(int64_t(next_link_), int64_t(link_leave_min_[d]) - 1);
+  while (!(c.index == 0 && c.start >= earliest)) c.advance();
   return Rat(c.start + 1) < edge;
 }
 

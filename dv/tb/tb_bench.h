@@ -211,9 +211,10 @@ class Bench {
   int64_t remote_credits(int sender, int ch) const;
 
   // Resets and sync faults
-  void reset(int die, Domain domain, uint64_t link_cycles);
+  void reset(int die, Domain domain, uint64_t link_cycles, bool at_once = false);
   bool in_reset(int die, Domain domain) const { return reset_on_[die][domain]; }
   uint64_t reset_release(int die, Domain domain) const { return reset_until_[die][domain]; }
+  uint64_t link_logic_released(int die) const { return link_leave_max_[die]; }
   unsigned outputs_at_link_reset(int die) const { return outputs_at_link_reset_[die]; }
   void sync_fault(int die, SyncFault fault) { sync_fault_[die] = fault; }
   bool sync_fault_pending(int die) const { return sync_fault_[die] != kSyncNone; }
@@ -284,6 +285,7 @@ class Bench {
   void pre_link();
   void post_link();
   unsigned link_outputs(int die) const;
+  void apply_link_reset(int die);
   void check_link_outputs(int die);
   void check_fabric_outputs(int die);
   void check_apb_outputs(int die);
@@ -337,6 +339,9 @@ class Bench {
   unsigned outputs_at_link_reset_[kDies] = {0, 0};
   Rat link_reset_from_[kDies];
   Rat link_reset_to_[kDies];
+  Rat link_reopen_[kDies];
+  uint64_t link_leave_min_[kDies] = {0, 0};
+  uint64_t link_leave_max_[kDies] = {0, 0};
   bool await_sync_[kDies] = {true, true};
   SyncFault sync_fault_[kDies] = {kSyncNone, kSyncNone};
   uint64_t sync_fault_at_[kDies] = {0, 0};

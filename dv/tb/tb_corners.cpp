@@ -1237,10 +1237,14 @@ bool test_reset_full(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
     bench.apb_queue(die, false, MH_REG_ID, 0);
   }
   uint64_t release = bench.link_cycle() + length;
-  auto ended = [&] { return bench.link_cycle() >= release && !bench.in_reset(die, domain); };
+  auto ended = [&] {
+    bool link_logic_out = domain != kLink || bench.link_cycle() >= bench.link_logic_released(die);
+    return bench.link_cycle() >= release && !bench.in_reset(die, domain) && link_logic_out;
+  };
   if (!bench.run_until(ended, length + 100, "the end of the reset")) return false;
 
-  // Read the registers from the first APB cycle after the reset
+  // Read the registers from the first APB cycle after the reset. A short link reset request
+  // ends before the link logic has left reset, so the read waits for the latest it may leave.
   if (domain != kApb) {
     first_read = bench.apb_results[die].size();
     bench.apb_queue(die, false, MH_REG_ID, 0);
