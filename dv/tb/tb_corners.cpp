@@ -207,22 +207,52 @@ bool test_reset(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
   std::function<bool()> ready;
   std::string what;
   // Aim the reset so that the last word the far die takes before the PHY drops is the one
-  // sent D - 1 cycles before the check, and so that the far die has a message of its own open.
-  // Only the aim depends on this timing, because the expected losses come from what the far
-  // die really accepted and sent up to its clean-up.
+  // sent D cycles before the check, and so that the far die has a message of its own open.
+  // The reset is then driven at once, because at D = 0 that word is the last one sent. Only
+  // the aim depends on this timing, because the expected losses come from what the far die
+  // really accepted and sent up to its clean-up.
   std::map<uint64_t, bool> sent_open;
   bool both_ways = cf.number("split_both", 1) != 0;
+  uint64_t wait_limit = uint64_t(cf.number("wait_limit", 20000));
+  uint64_t prefer_both_until = bench.link_cycle() + wait_limit / 2;
+  bool met_both = false;
+  TxSettings saved_tx[kDies][mh::kChannels];
+  RxSettings saved_rx[kDies][mh::kChannels];
   if (when == "split") {
     what = "split messages in flight both ways, one head at the far die";
+
+    // Offer four-beat messages on every port at every fabric edge with every consumer ready.
+    // Two such messages that meet in one flit body overflow its seven slots, so a message is
+    // split at any ratio pair, not only where the case's own traffic backs up.
+    for (int d = 0; d < kDies; d++) {
+      for (int ch = 0; ch < mh::kChannels; ch++) {
+        saved_tx[d][ch] = bench.tx[d][ch].cfg;
+        saved_rx[d][ch] = bench.rx[d][ch].cfg;
+        TxSettings &shaped = bench.tx[d][ch].cfg;
+        shaped.enabled = true;
+        shaped.rate = 1.0;
+        shaped.len_min = shaped.len_max = mh::kMsgBeats - 1;
+        shaped.sparse_rate = 0.0;
+        shaped.null_rate = 0.0;
+        bench.rx[d][ch].cfg.ready_rate = 1.0;
+        bench.rx[d][ch].cfg.blocked = false;
+      }
+    }
+
+    // Prefer split messages both ways, and settle for the far die's head alone after half
+    // the wait, because at some ratio pairs the two dies split only at fixed distinct phases
     ready = [&] {
       note();
       uint64_t now = bench.link_cycle();
       sent_open[now] = bench.wire[die]->partial_open(mh::kChMsg) ||
                        bench.wire[die]->partial_open(mh::kChStr);
-      bool far_open = !both_ways || bench.wire[far]->partial_open(mh::kChMsg) ||
+      bool far_open = bench.wire[far]->partial_open(mh::kChMsg) ||
                       bench.wire[far]->partial_open(mh::kChStr);
-      auto sent = sent_open.find(now + 1 - uint64_t(cfg.delay));
-      return sent != sent_open.end() && sent->second && far_open;
+      bool need_both = both_ways && now < prefer_both_until;
+      if (now < uint64_t(cfg.delay)) return false;
+      auto sent = sent_open.find(now - uint64_t(cfg.delay));
+      met_both = far_open;
+      return sent != sent_open.end() && sent->second && (far_open || !need_both);
     };
   } else if (when == "far_full") {
     what = "the far die's receive buffer full on both channels";
@@ -259,7 +289,7 @@ bool test_reset(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
     return false;
   }
   printf("  waiting for %s\n", what.c_str());
-  if (!bench.run_until(ready, uint64_t(cf.number("wait_limit", 20000)), what)) return false;
+  if (!bench.run_until(ready, wait_limit, what)) return false;
 
   // Let the transmit queue fill behind the spent credits
   uint64_t fill = uint64_t(cf.number("fill", 0));
@@ -310,7 +340,17 @@ bool test_reset(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
 
   // Reset, and expect an access while the link domain is in reset to end with PSLVERR.
   // A read queued now waits out an APB reset and starts in its first cycle.
-  bench.reset(die, domain, length);
+  bench.reset(die, domain, length, when == "split");
+  if (when == "split") {
+    printf("  split head sent at link cycle %llu, far die's own message %s\n",
+           (unsigned long long)(start - uint64_t(cfg.delay)), met_both ? "open" : "not open");
+    for (int d = 0; d < kDies; d++) {
+      for (int ch = 0; ch < mh::kChannels; ch++) {
+        bench.tx[d][ch].cfg = saved_tx[d][ch];
+        bench.rx[d][ch].cfg = saved_rx[d][ch];
+      }
+    }
+  }
   size_t first_read = bench.apb_results[die].size();
   if (domain == kApb) {
     if (when == "apb_busy") first_read++;
