@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-# Random soak of the two-die testbench (usage: dv/tests/soak.py [runs] [first seed] [jobs])
+# Random soak of the two-die testbench (usage: dv/tests/soak.py [runs] [first seed] [jobs] [kinds])
 
 import math
 import os
@@ -21,6 +21,9 @@ VALID_RATIOS = [(p, q) for q in range(1, 33) for p in range(1, q + 1)
 CORRUPT_RATES = ["0", "1/1000", "1/100", "1/30"]
 KINDS = ["traffic"] * 4 + ["corrupt"] * 2 + ["ratio_change"] * 2 + ["reset"] * 3 + \
         ["reset_full", "sync", "retrain"]
+
+# Kinds that only a list of kinds on the command line asks for
+AIMED_KINDS = ["reset_split", "reset_full_short"]
 
 
 def pick_ratio(rng):
@@ -115,9 +118,7 @@ def make_ratio_change(rng, keys):
     keys["max_stall"] = 96
     keys["check_credits"] = 1
 
-    # Keep corruption light here. The bench sets only timeout recoveries apart from the
-    # change's stall, and back-to-back NAK replays at 1/100 and above can outlast 96 cycles.
-    keys["corrupt_rate"] = rng.choice(CORRUPT_RATES[:2])
+    keys["corrupt_rate"] = rng.choice(CORRUPT_RATES)
     weight_settings(rng, keys)
 
     # Ratio changes are held to their stall limit under full traffic only
@@ -127,14 +128,13 @@ def make_ratio_change(rng, keys):
     keys["axis.len"] = length_range(rng)
 
 
-def make_reset(rng, keys):
-    domain = rng.choice(("link", "fabric", "apb"))
+def make_reset(rng, keys, split=False):
+    domain = "link" if split else rng.choice(("link", "fabric", "apb"))
     keys["reset_die"] = rng.choice("ab")
     keys["reset_domain"] = domain
-    # Leave out the split aim, which the bench meets only at a few ratio pairs and delays
-    when = ["now"] + (["far_full"] if domain == "link" else []) + \
+    when = ["now"] + (["far_full", "split"] if domain == "link" else []) + \
            (["apb_busy"] if domain == "apb" else []) + ["stalled"]
-    keys["reset_when"] = rng.choice(when)
+    keys["reset_when"] = "split" if split else rng.choice(when)
     keys["reset_length"] = rng.choice([1, 2, 3, rng.randint(4, 80)])
     keys["reset_after"] = rng.randint(300, 3000)
     if keys["reset_when"] in ("far_full", "stalled"):
@@ -144,6 +144,8 @@ def make_reset(rng, keys):
         keys["axis.len"] = length_range(rng, 1)
     else:
         traffic_settings(rng, keys, low_rate=0.5, backpressure=False)
+    if keys["reset_when"] == "split":
+        keys["split_both"] = rng.choice([0, 1])
     if keys["reset_when"] == "far_full":
         far = "b" if keys["reset_die"] == "a" else "a"
         keys["stall"] = "%s.msg %s.axis" % (far, far)
@@ -158,14 +160,10 @@ def make_reset(rng, keys):
         keys["reset_accesses"] = rng.choice(("odd", "even"))
 
 
-def make_reset_full(rng, keys):
+def make_reset_full(rng, keys, short=False):
     keys["reset_die"] = rng.choice("ab")
-    keys["reset_domain"] = rng.choice(("link", "fabric", "apb"))
-    keys["reset_length"] = rng.choice([1, 2, 3, rng.randint(4, 80)])
-
-    # Hold a link reset past the link logic's entry, which the closed-port checks assume
-    if keys["reset_domain"] == "link":
-        keys["reset_length"] = rng.randint(16, 80)
+    keys["reset_domain"] = "link" if short else rng.choice(("link", "fabric", "apb"))
+    keys["reset_length"] = rng.choice([1, 2, 3] if short else [1, 2, 3, rng.randint(4, 80)])
     keys["warm_up"] = rng.randint(200, 2000)
     keys["fill"] = rng.randint(300, 600)
     keys["msg.rate"] = 1
@@ -191,20 +189,21 @@ def make_retrain(rng, keys):
 
 
 # Write one case file and return its path and settings
-def make_case(seed):
+def make_case(seed, kinds):
     rng = random.Random(seed)
-    kind = KINDS[seed % len(KINDS)]
-    test = "traffic" if kind == "corrupt" else kind
+    kind = kinds[seed % len(kinds)]
+    test = {"corrupt": "traffic", "reset_split": "reset", "reset_full_short": "reset_full"}.get(
+        kind, kind)
     name = "soak_%d_%s" % (seed, kind)
     keys = base_settings(rng, name, test, seed)
     if kind in ("traffic", "corrupt"):
         make_traffic(rng, keys, kind == "corrupt")
     elif kind == "ratio_change":
         make_ratio_change(rng, keys)
-    elif kind == "reset":
-        make_reset(rng, keys)
-    elif kind == "reset_full":
-        make_reset_full(rng, keys)
+    elif kind in ("reset", "reset_split"):
+        make_reset(rng, keys, kind == "reset_split")
+    elif kind in ("reset_full", "reset_full_short"):
+        make_reset_full(rng, keys, kind == "reset_full_short")
     elif kind == "sync":
         make_sync(rng, keys)
     else:
@@ -225,8 +224,8 @@ def first_error(text):
 
 
 # Run one case and keep its log
-def run_case(seed, timeout):
-    path, keys = make_case(seed)
+def run_case(seed, timeout, kinds):
+    path, keys = make_case(seed, kinds)
     log_path = os.path.join(OUT, "logs", keys["name"] + ".log")
     command = [BINARY, path, "+seed=%d" % seed, "+verilator+seed+%d" % seed,
                "+verilator+rand+reset+2"]
@@ -255,6 +254,11 @@ def main():
     runs = int(sys.argv[1]) if len(sys.argv) > 1 else 200
     first_seed = int(sys.argv[2]) if len(sys.argv) > 2 else 1000
     jobs = min(int(sys.argv[3]) if len(sys.argv) > 3 else 3, 3)
+    kinds = sys.argv[4].split(",") if len(sys.argv) > 4 else KINDS
+    unknown = [kind for kind in kinds if kind not in KINDS + AIMED_KINDS]
+    if unknown:
+        print("soak: FAIL unknown kinds %s" % " ".join(unknown))
+        return 1
     os.makedirs(os.path.join(OUT, "cases"), exist_ok=True)
     os.makedirs(os.path.join(OUT, "logs"), exist_ok=True)
 
@@ -268,11 +272,12 @@ def main():
         return 1
 
     # Run the cases, at most three at once
-    print("soak: %d runs from seed %d, %d at once" % (runs, first_seed, jobs), flush=True)
+    print("soak: %d runs from seed %d, %d at once, kinds %s" % (
+        runs, first_seed, jobs, " ".join(sorted(set(kinds)))), flush=True)
     failures = 0
     summary_path = os.path.join(OUT, "summary.txt")
     with open(summary_path, "a") as summary, ThreadPoolExecutor(max_workers=jobs) as pool:
-        futures = [pool.submit(run_case, first_seed + i, 900) for i in range(runs)]
+        futures = [pool.submit(run_case, first_seed + i, 900, kinds) for i in range(runs)]
         for count, future in enumerate(futures, 1):
             passed, line = future.result()
             failures += 0 if passed else 1
