@@ -672,6 +672,21 @@ bool test_ratio_change(const CaseFile &cf, const BenchConfig &cfg, Bench &bench)
     bench.apb_queue(die, false, MH_REG_STATUS, 0);
     if (!bench.run_cycles(uint64_t(cf.number("settle", 600)))) return false;
 
+    // Wait on for a port that a long replay recovery still holds, so that its stall is measured
+    auto all_moved = [&] {
+      for (int ch = 0; ch < mh::kChannels; ch++) {
+        if (bench.tx[die][ch].accepted == moved[0][ch]) return false;
+        if (bench.rx[die][ch].delivered == moved[1][ch]) return false;
+      }
+      return true;
+    };
+    if (!all_moved()) {
+      printf("    a port has not moved since the apply, waiting on\n");
+      if (!bench.run_until(all_moved, cfg.watchdog, "every port of the changing die to move")) {
+        return false;
+      }
+    }
+
     // Expect the change finished at the restart, whatever the link is recovering from
     if (bench.apb_results[die].size() <= status_read) {
       bench.fail("the STATUS read after the ratio load never ended");
