@@ -319,6 +319,13 @@ void Bench::post_link() {
             uint32_t(b[0]) | uint32_t(b[1]) << 8 | uint32_t(b[2]) << 16 | uint32_t(b[3]) << 24;
       }
       valid = up;
+
+      // Name the flit that a corrupted NUL or duplicate holds up once it reaches the receiver,
+      // as the first one the receiver has not accepted yet
+      if (valid && w.recovery != SIZE_MAX && !recoveries[w.recovery].named) {
+        recoveries[w.recovery].seq = received[d]->exp();
+        recoveries[w.recovery].named = true;
+      }
       if (valid) {
         received[d]->word(mh::flit_decode(w.bytes), mh::flit_crc_ok(w.bytes), link_edge_ + 1);
       }
@@ -326,6 +333,7 @@ void Bench::post_link() {
       if (valid && !w.corrupt && w.nak) {
         nak_received[d]++;
         nak_cycle[d] = link_edge_;
+        nak_since_run_[d]++;
       }
       if (valid && w.injected) injected_received[d]++;
       if (valid && w.held) held_received[d]++;
@@ -525,8 +533,14 @@ void Bench::phy_capture(int d) {
     } while (mh::flit_crc_ok(w.bytes));
     words_corrupted[d]++;
   }
+  // Note where each replay run starts, at its leading NUL, and whether a NAK started it
   bool fresh = new_flit || (f.nul() && f.seq == wire[d]->next_seq());
+  if (!fresh && f.nul()) {
+    replay_runs[d].push_back(ReplayRun{link_edge_, nak_since_run_[d] > 0});
+    nak_since_run_[d] = 0;
+  }
   follow_recoveries(d, f, w.corrupt, fresh);
+  if (w.corrupt && !f.init()) w.recovery = recoveries.size() - 1;
   phy_[1 - d].push_back(w);
 }
 
@@ -536,34 +550,55 @@ void Bench::follow_recoveries(int d, const mh::Flit &f, bool corrupt, bool fresh
   auto distance = [](int from, int to) { return (to - from + mh::kSeqMod) % mh::kSeqMod; };
   if (f.init()) return;
 
-  // Note the receiver's NAKs and acks, and the end of the sender's replay
+  // Note the receiver's NAKs and acks, the copy of the flit that the receiver took, and the end
+  // of the sender's replays. A NAK is answered once its sender has replayed after it arrived,
+  // or had nothing to replay then.
   for (Recovery &r : recoveries) {
     if (r.closed != UINT64_MAX) continue;
     if (r.sender == d) {
-      if (r.acked != UINT64_MAX && fresh) r.closed = link_edge_;
+      bool copy = !fresh && f.sequenced() && f.seq == r.seq && !corrupt;
+      if (copy && r.acked == UINT64_MAX && !replay_runs[d].empty()) {
+        r.copy_run = replay_runs[d].size() - 1;
+      }
+      bool all_answered = true;
+      for (size_t n = 0; n < r.naks.size(); n++) {
+        if (r.naks[n].second || r.nak_answered[n]) continue;
+        bool arrived = link_edge_ > r.naks[n].first + uint64_t(cfg_.delay);
+        bool nothing = fresh && (r.nak_acks[n] + 1) % mh::kSeqMod == f.seq;
+        r.nak_answered[n] = arrived && (!fresh || nothing);
+        all_answered = all_answered && r.nak_answered[n];
+      }
+      if (r.acked != UINT64_MAX && fresh && all_answered) r.closed = link_edge_;
       continue;
     }
-    if (r.acked != UINT64_MAX) continue;
-    if (f.nak) r.naks.emplace_back(link_edge_, corrupt);
-    if (distance(r.base_ack, f.ack) >= distance(r.base_ack, r.seq)) r.acked = link_edge_;
+    if (f.nak) {
+      r.naks.emplace_back(link_edge_, corrupt);
+      r.nak_acks.push_back(f.ack);
+      r.nak_answered.push_back(false);
+    }
+    if (r.named && r.acked == UINT64_MAX &&
+        distance(r.base_ack, f.ack) >= distance(r.base_ack, r.seq)) {
+      r.acked = link_edge_;
+    }
   }
   if (f.nak) last_nak_ack_[d] = f.ack;
   if (!corrupt) return;
 
-  // Name the flit that the receiver must accept. A NUL carries no flit, and its seq names
-  // one that may not be sent yet, so a NUL and a duplicate name the first flit not yet acked.
+  // Name the flit that the receiver must accept. A NUL carries no flit and a duplicate one
+  // that was accepted, so theirs is named when the word reaches the receiver.
   Recovery r;
   r.sender = d;
   r.sent = link_edge_;
   r.base_ack = wire[1 - d]->ack_seen();
   r.nul = f.nul();
   int ahead = distance(r.base_ack, f.seq);
-  bool outstanding = ahead >= 1 && ahead < distance(r.base_ack, wire[d]->next_seq());
-  r.seq = outstanding && !r.nul ? f.seq : (r.base_ack + 1) % mh::kSeqMod;
+  bool outstanding = !r.nul && ahead >= 1 && ahead < distance(r.base_ack, wire[d]->next_seq());
+  r.seq = outstanding ? f.seq : (r.base_ack + 1) % mh::kSeqMod;
+  r.named = outstanding;
 
   // A lost replay of the flit that the receiver's last NAK asked for gets no second NAK
   int nak_ack = last_nak_ack_[1 - d];
-  r.nak_spent = !r.nul && nak_ack >= 0 && r.base_ack == nak_ack &&
+  r.nak_spent = outstanding && nak_ack >= 0 && r.base_ack == nak_ack &&
                 r.seq == (nak_ack + 1) % mh::kSeqMod;
   recoveries.push_back(r);
 }
@@ -1086,6 +1121,18 @@ int Bench::aims_left() const {
 // Credits a sender holds as the wire shows them: returned to it less messages it started
 int64_t Bench::remote_credits(int sender, int ch) const {
   return int64_t(wire[1 - sender]->returned[ch]) - int64_t(wire[sender]->started[ch]);
+}
+
+// Tell whether a recovery is open for a flit that has been sent, which an idle link ends
+bool Bench::recovering() const {
+  auto distance = [](int from, int to) { return (to - from + mh::kSeqMod) % mh::kSeqMod; };
+  for (const Recovery &r : recoveries) {
+    if (r.closed != UINT64_MAX) continue;
+    if (distance(r.base_ack, r.seq) < distance(r.base_ack, wire[r.sender]->next_seq())) {
+      return true;
+    }
+  }
+  return false;
 }
 
 bool Bench::link_active() const { return wire[0]->active_seen && wire[1]->active_seen; }

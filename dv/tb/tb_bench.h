@@ -116,7 +116,7 @@ struct RxPort {
 };
 
 // A corrupted word and the recovery after it, until the receiver accepts the flit it names
-// and the sender has finished the replay that brought it
+// and the sender has finished every replay that the receiver's NAKs asked for meanwhile
 struct Recovery {
   int sender = 0;
   uint64_t sent = 0;
@@ -124,9 +124,19 @@ struct Recovery {
   int base_ack = 0;
   bool nul = false;
   bool nak_spent = false;
+  bool named = false;
   uint64_t acked = UINT64_MAX;
   uint64_t closed = UINT64_MAX;
   std::vector<std::pair<uint64_t, bool>> naks;
+  std::vector<int> nak_acks;
+  std::vector<bool> nak_answered;
+  size_t copy_run = SIZE_MAX;
+};
+
+// A replay run on the wire, and whether a NAK that reached its sender started it
+struct ReplayRun {
+  uint64_t start = 0;
+  bool by_nak = false;
 };
 
 // Latency of one delivered message
@@ -255,6 +265,8 @@ class Bench {
   uint64_t ratio_loads[kDies] = {0, 0};
   uint64_t ratio_load_cycle[kDies] = {0, 0};
   std::vector<Recovery> recoveries;
+  std::vector<ReplayRun> replay_runs[kDies];
+  bool recovering() const;
   bool strict_nul_seq = true;
   uint64_t last_progress = 0;
 
@@ -265,6 +277,7 @@ class Bench {
     bool nak;
     bool injected = false;
     bool held = false;
+    size_t recovery = SIZE_MAX;
     uint8_t bytes[mh::kFlitBytes];
   };
   struct ApbRequest {
@@ -324,6 +337,7 @@ class Bench {
   bool last_word_init_[kDies] = {true, true};
   uint64_t last_aimed_ = 0;
   int last_nak_ack_[kDies] = {-1, -1};
+  uint64_t nak_since_run_[kDies] = {0, 0};
   uint64_t phy_en_cycles_ = 0;
   uint64_t words_sent_[kDies] = {0, 0};
   bool ratio_load_pre_[kDies] = {false, false};

@@ -578,6 +578,7 @@ bool test_ratio_change(const CaseFile &cf, const BenchConfig &cfg, Bench &bench)
 
   // Tell whether only the replay timeout can end a recovery, from the NAKs sent by a time
   auto timeout_only = [](const tb::Recovery &r, const Rat &at) {
+    if (r.acked != UINT64_MAX && !(at < Rat(int64_t(r.acked)))) return false;
     bool nak_sent = false, nak_arrived = false;
     for (const auto &n : r.naks) {
       if (at < Rat(int64_t(n.first))) break;
@@ -614,10 +615,10 @@ bool test_ratio_change(const CaseFile &cf, const BenchConfig &cfg, Bench &bench)
     std::string how;
     if (timeout && naks.empty()) {
       how = std::string("die ") + kDieName[receiver] + " had already sent its NAK for this flit, "
-            "so the replay timeout recovered it";
+            "so only the replay timeout or a replay already under way could recover it";
     } else if (timeout) {
       how = std::string("NAK from die ") + kDieName[receiver] + " at link cycle" + naks +
-            ", so the replay timeout recovered it";
+            ", so only the replay timeout or a replay already under way could recover it";
     } else if (naks.empty()) {
       how = "recovered by a replay already under way";
     } else {
@@ -773,12 +774,13 @@ bool test_ratio_change(const CaseFile &cf, const BenchConfig &cfg, Bench &bench)
   printf("  drain\n");
   if (!bench.drain(uint64_t(cf.number("drain", 20000)))) return false;
 
-  // Expect a replay timeout for every recovery stall put down to one, read only now so as not
-  // to move the traffic. Recoveries that one replay ended are counted once.
-  std::set<uint64_t> timeout_ends[tb::kDies];
+  // Expect a replay timeout for every recovery stall that a replay run without a NAK ended,
+  // read only now so as not to move the traffic. Recoveries that one run ended count once.
+  std::set<size_t> timeout_ends[tb::kDies];
   for (size_t index : timeout_recoveries) {
     const tb::Recovery &r = bench.recoveries[index];
-    timeout_ends[r.sender].insert(r.acked);
+    if (r.copy_run == SIZE_MAX || bench.replay_runs[r.sender][r.copy_run].by_nak) continue;
+    timeout_ends[r.sender].insert(r.copy_run);
   }
   for (int d = 0; d < tb::kDies; d++) {
     if (timeout_ends[d].empty()) continue;
