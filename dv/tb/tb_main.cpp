@@ -600,6 +600,19 @@ bool test_ratio_change(const CaseFile &cf, const BenchConfig &cfg, Bench &bench)
     return found;
   };
 
+  // Find the first time in a span at which a recovery is open, and that recovery
+  auto first_recovery = [&](const Rat &from, const Rat &to, Rat &opened) -> const tb::Recovery * {
+    opened = to;
+    for (const tb::Recovery &r : bench.recoveries) {
+      Rat sent(int64_t(r.sent));
+      bool ends_after = r.closed == UINT64_MAX || from < Rat(int64_t(r.closed));
+      if (!(sent < to) || !ends_after) continue;
+      Rat start = sent < from ? from : sent;
+      if (start < opened) opened = start;
+    }
+    return opened < to ? open_recovery(opened) : nullptr;
+  };
+
   // Report a long recovery stall apart, with the words that caused it
   auto report_recovery = [&](const Rat &stall, const std::string &port, const Rat &from,
                              const Rat &at, const tb::Recovery &r) {
@@ -742,18 +755,20 @@ bool test_ratio_change(const CaseFile &cf, const BenchConfig &cfg, Bench &bench)
             report_recovery(apply_time - g.first, port, g.first, apply_time, *before);
           }
 
-          // Past the restart, the rest of a gap that waits on an open recovery is the
-          // recovery's, because no change can cause or shorten it
+          // Past the restart, the rest of a gap from the moment it waits on an open recovery
+          // is the recovery's, because no change can cause or shorten it
           bool before_resume = g.first < resume;
           Rat cut = before_resume ? restart_time : g.first;
-          const tb::Recovery *open = cut < g.second ? open_recovery(cut) : nullptr;
+          Rat opened = cut;
+          const tb::Recovery *open = cut < g.second ? first_recovery(cut, g.second, opened)
+                                                    : nullptr;
 
           // Hold the change's own part to the limit
           Rat own = stall;
           if (open != nullptr) {
-            own = before_resume ? restart_time - start : Rat(0);
+            own = opened - start;
             if (own < Rat(0)) own = Rat(0);
-            stall = g.second - cut;
+            stall = g.second - opened;
           }
           if (worst < own) worst = own;
           if (change_worst < own) change_worst = own;
@@ -762,7 +777,7 @@ bool test_ratio_change(const CaseFile &cf, const BenchConfig &cfg, Bench &bench)
                        start.str() + " in a ratio change, limit " + stall_limit.str());
             return false;
           }
-          if (open != nullptr) report_recovery(stall, port, cut, cut, *open);
+          if (open != nullptr) report_recovery(stall, port, opened, opened, *open);
         }
       }
     }
@@ -795,6 +810,13 @@ bool test_ratio_change(const CaseFile &cf, const BenchConfig &cfg, Bench &bench)
     }
   }
   if (cf.number("check_credits", 0) != 0) {
+    // Stop corrupting and let every recovery end, because a credit return may still wait on a
+    // replay when the last message is delivered
+    bench.set_corrupt_rate(0.0);
+    if (!bench.run_until([&] { return !bench.recovering(); }, cfg.watchdog,
+                         "every replay recovery to end")) {
+      return false;
+    }
     if (!bench.run_cycles(300)) return false;
     for (int d = 0; d < tb::kDies; d++) {
       if (!tb::check_remote_credits(bench, d)) return false;
