@@ -745,14 +745,16 @@ bool test_ratio_change(const CaseFile &cf, const BenchConfig &cfg, Bench &bench)
           if (!(apply_time < g.second)) continue;
           Rat stall = g.second - g.first - period;
 
-          // A gap that was already waiting on an open recovery when the change was applied
-          // counts against the change from the apply on, because the change began there
+          // A gap that already waited on a recovery before the change was applied counts
+          // against the change from the apply on, because the change began there
           Rat start = g.first;
-          const tb::Recovery *before = g.first < apply_time ? open_recovery(apply_time) : nullptr;
+          Rat waited = apply_time;
+          const tb::Recovery *before =
+              g.first < apply_time ? first_recovery(g.first, apply_time, waited) : nullptr;
           if (before != nullptr) {
             start = apply_time;
             stall = g.second - start - period;
-            report_recovery(apply_time - g.first, port, g.first, apply_time, *before);
+            report_recovery(apply_time - g.first, port, g.first, waited, *before);
           }
 
           // Past the restart, the rest of a gap from the moment it waits on an open recovery
