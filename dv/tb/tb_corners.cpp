@@ -216,6 +216,9 @@ bool test_reset(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
   uint64_t wait_limit = uint64_t(cf.number("wait_limit", 20000));
   uint64_t prefer_both_until = bench.link_cycle() + wait_limit / 2;
   bool met_both = false;
+  bool held = false;
+  uint64_t release_at = bench.link_cycle();
+  const uint64_t kSplitLook = 500;
   TxSettings saved_tx[kDies][mh::kChannels];
   RxSettings saved_rx[kDies][mh::kChannels];
   if (when == "split") {
@@ -223,7 +226,7 @@ bool test_reset(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
 
     // Offer four-beat messages on every port at every fabric edge with every consumer ready.
     // Two such messages that meet in one flit body overflow its seven slots, so a message is
-    // split at any ratio pair, not only where the case's own traffic backs up.
+    // split wherever the traffic backs up.
     for (int d = 0; d < kDies; d++) {
       for (int ch = 0; ch < mh::kChannels; ch++) {
         saved_tx[d][ch] = bench.tx[d][ch].cfg;
@@ -239,11 +242,26 @@ bool test_reset(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
       }
     }
 
-    // Prefer split messages both ways, and settle for the far die's head alone after half
-    // the wait, because at some ratio pairs the two dies split only at fixed distinct phases
+    // Back the traffic up where it does not back up by itself. At some ratios the channels
+    // reach the transmit queue in different link cycles and the link drains each message
+    // whole, so hold the far consumers until the die has spent its remote credits, then
+    // release them. Credits then return for both channels together, one message each.
     ready = [&] {
       note();
       uint64_t now = bench.link_cycle();
+      bool spent = bench.remote_credits(die, mh::kChMsg) == 0 &&
+                   bench.remote_credits(die, mh::kChStr) == 0;
+      if (!held && now >= release_at + kSplitLook) {
+        held = true;
+        for (int ch = 0; ch < mh::kChannels; ch++) bench.rx[far][ch].cfg.blocked = true;
+      } else if (held && spent) {
+        held = false;
+        release_at = now;
+        for (int ch = 0; ch < mh::kChannels; ch++) bench.rx[far][ch].cfg.blocked = false;
+      }
+
+      // Prefer split messages both ways, and settle for the far die's head alone after half
+      // the wait, because at some ratio pairs the two dies split only at fixed distinct phases
       sent_open[now] = bench.wire[die]->partial_open(mh::kChMsg) ||
                        bench.wire[die]->partial_open(mh::kChStr);
       bool far_open = bench.wire[far]->partial_open(mh::kChMsg) ||
