@@ -144,6 +144,9 @@ Link protocol
    * - Replay on the timeout after a lost NAK
      - ``top_corrupt_tail_nak``
      - ``c_timeout_replay``
+   * - Replay timer restarted by every replay start, ack advance and first outstanding flit
+     - ``top_replay_timer_7_8`` (known issue)
+     - none, checked by the testbench
    * - 63 flits outstanding, window full
      - ``unit_retry``
      - ``c_window_full``

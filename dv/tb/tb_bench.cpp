@@ -327,7 +327,14 @@ void Bench::post_link() {
         recoveries[w.recovery].named = true;
       }
       if (valid) {
-        received[d]->word(mh::flit_decode(w.bytes), mh::flit_crc_ok(w.bytes), link_edge_ + 1);
+        mh::Flit f = mh::flit_decode(w.bytes);
+        received[d]->word(f, mh::flit_crc_ok(w.bytes), link_edge_ + 1);
+
+        // Restart the replay timer of the die when an ack advances it
+        if (!w.corrupt && !f.init() && f.ack != acked_view_[d]) {
+          acked_view_[d] = f.ack;
+          timer_restart_[d] = link_edge_;
+        }
       }
       if (valid && w.corrupt) crc_bad_received[d]++;
       if (valid && !w.corrupt && w.nak) {
@@ -538,10 +545,27 @@ void Bench::phy_capture(int d) {
   if (!fresh && f.nul()) {
     replay_runs[d].push_back(ReplayRun{link_edge_, nak_since_run_[d] > 0});
     nak_since_run_[d] = 0;
+    check_replay_timer(d);
   }
+  if (new_flit && f.seq == (acked_view_[d] + 1) % mh::kSeqMod) timer_restart_[d] = link_edge_;
   follow_recoveries(d, f, w.corrupt, fresh);
   if (w.corrupt && !f.init()) w.recovery = recoveries.size() - 1;
   phy_[1 - d].push_back(w);
+}
+
+// Expect a replay that no NAK started to come REPLAY_TIMEOUT link cycles after the replay
+// timer last restarted, at a replay start, an ack that advanced or a flit sent with none
+// outstanding. The margin covers the pipeline between the wire and the timer.
+void Bench::check_replay_timer(int d) {
+  const int64_t margin = 8;
+  const ReplayRun &run = replay_runs[d].back();
+  int64_t waited = int64_t(run.start) - int64_t(timer_restart_[d]);
+  timer_restart_[d] = run.start;
+  if (cfg_.replay_timeout == 0 || run.by_nak || !link_active()) return;
+  if (waited >= cfg_.replay_timeout - margin && waited <= cfg_.replay_timeout + margin) return;
+  violation(std::string("die ") + kDieName[d] + " replay without a NAK started " +
+            std::to_string(waited) + " link cycles after its replay timer last restarted, " +
+            "REPLAY_TIMEOUT is " + std::to_string(cfg_.replay_timeout));
 }
 
 // Open a recovery at a corrupted word. It is acked once the receiver's ack covers its flit,

@@ -184,6 +184,7 @@ struct BenchConfig {
   int corrupt_inits[kDies] = {0, 0};
   int corrupt_wraps = 0;
   bool phy_hold = false;
+  int replay_timeout = 0;
   uint64_t watchdog = 4000;
 };
 
@@ -315,6 +316,7 @@ class Bench {
   void phy_capture(int die);
   bool corrupt_word(int die, const mh::Flit &f, bool new_flit);
   void follow_recoveries(int die, const mh::Flit &f, bool corrupt, bool fresh);
+  void check_replay_timer(int die);
   double uniform() { return std::uniform_real_distribution<double>(0.0, 1.0)(rng); }
 
   BenchConfig cfg_;
@@ -338,6 +340,8 @@ class Bench {
   uint64_t last_aimed_ = 0;
   int last_nak_ack_[kDies] = {-1, -1};
   uint64_t nak_since_run_[kDies] = {0, 0};
+  int acked_view_[kDies] = {mh::kSeqMod - 1, mh::kSeqMod - 1};
+  uint64_t timer_restart_[kDies] = {0, 0};
   uint64_t phy_en_cycles_ = 0;
   uint64_t words_sent_[kDies] = {0, 0};
   bool ratio_load_pre_[kDies] = {false, false};

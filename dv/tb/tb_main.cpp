@@ -996,7 +996,7 @@ int main(int argc, char **argv) {
       "resume",        "sync_die",      "sync_fault",    "fault_after",    "warm_up",
       "stall_corrupt_rate", "stall_naks", "stall_hold",  "drop_length",    "pairs",
       "split_both",    "probe_senders", "retrain_cause", "retrain_die",   "retrain_after",
-      "reset_accesses", "phy_hold",      "sweep",         "active_at_reset"};
+      "reset_accesses", "phy_hold",      "sweep",         "active_at_reset", "check_replay_timer"};
   for (const auto &item : cf.items) {
     bool known = item.first.find('.') != std::string::npos;
     for (const char *key : kKeys) known = known || item.first == key;
@@ -1036,6 +1036,7 @@ int main(int argc, char **argv) {
   cfg.corrupt_wraps = int(cf.number("corrupt_wraps", 0));
   cfg.watchdog = uint64_t(cf.number("watchdog", 4000));
   cfg.phy_hold = cf.number("phy_hold", 0) != 0;
+  cfg.replay_timeout = cf.number("check_replay_timer", 0) != 0 ? MH_REPLAY_TIMEOUT_RESET : 0;
   std::string test = cf.get("test", "traffic");
   printf("RUN %s test=%s seed=%llu ratio=%d/%d:%d/%d phase=%d:%d D=%d\n", cfg.name.c_str(),
          test.c_str(), (unsigned long long)cfg.seed, cfg.p[0], cfg.q[0], cfg.p[1], cfg.q[1],
