@@ -250,6 +250,28 @@ Clocks and ratio changes
      - none, measured by the test
 
 
+The ratio-change tests measure the stall of each port of the changing die as
+the Ratio change section of the interface specification describes, and hold
+the change's own part to 96 link cycles. The bench follows every corrupted
+word as a replay recovery. A recovery names the flit that the word carried,
+or for a NUL or a duplicate the first flit that the receiver had not accepted
+when the word reached it. It stays open until the receiver has accepted that
+flit and the sender has finished every replay that the receiver's NAKs asked
+for meanwhile, because new flits wait until a replay is complete. A NAK
+replay holds the ports just as a timeout replay does, so both are set apart
+from the change:
+
+- a gap that waited on a recovery before the apply counts from the apply,
+- a gap that began before the restart counts up to the moment a recovery
+  holds it at or after the restart, and
+- a later gap counts up to the moment a recovery opens inside it.
+
+The rest is reported as a recovery stall with the words that caused it. A
+port that has not moved when the measurement ends is waited for, up to the
+watchdog. Before the idle credit check, the bench stops corrupting and waits
+for every recovery to end. The replay timeout counter must reach the number
+of recovery stalls that replay runs without a NAK ended.
+
 Resets and registers
 --------------------
 
@@ -326,7 +348,18 @@ first cycle the ports may accept again after a link reset, and in the first
 fabric cycle it drives after an APB reset. A transmit port must not accept
 there after a link or fabric reset, and a receive port must present a message
 unless the fabric-side buffer was reset. An APB read of ID starts in the first
-APB cycle after each reset and must end without PSLVERR.
+APB cycle after each reset and must end without PSLVERR. After a link reset
+that first cycle is the one after the latest edge at which the link logic may
+leave reset, which is floor(2q/p) + 8 link edges after the first edge that
+samples the request, or the release if that comes later.
+
+A link reset request of one to three cycles ends before the link logic enters
+reset, so the bench predicts the closed ports from the latched request. The
+ports must stay closed from the latest edge at which the link logic enters
+reset until the fifth fabric edge after the first sync pulse that the link
+logic can see, which falls no sooner than four link cycles after the first
+edge that samples the request. That fifth edge is still inside the priming
+lap, so the window holds for a request of any length.
 
 After a link reset of one die, the lost-message counters of the far die are
 checked against what the far die really accepted. The bench follows the words
@@ -339,6 +372,17 @@ must match exactly. The ``top_reset_link_split_*`` cases aim the reset at an
 open head on the far die and fail if the far die holds none at its clean-up.
 Whether the far die's own message is still open depends on flits that it
 sends after the request, so you will see that half on some seeds only.
+
+To find a split message at any ratio pair and PHY delay, the aim offers
+four-beat messages on every port at every fabric edge, with every consumer
+ready. Where the two channels reach the transmit queue in different link
+cycles, the link sends each message whole, so the aim also holds the far
+consumers until the reset die has spent its remote credits and then releases
+them. The returned credits then start one message on each channel in the same
+flit. The reset is driven in the cycle in which the word sent D link cycles
+earlier left a head open, so that this word is the last one the far die
+takes. The aim asks for an open message on the far die's own wire as well for
+the first half of its wait, and settles for the head alone after that.
 
 The top level carries assertions of the block invariants, on in every test.
 They check that the remote credits never exceed RX_CREDITS, that the credits
