@@ -218,6 +218,8 @@ std::string ChannelModel::deliver(const Msg &seen, Entry *entry_out) {
       if (!err.empty()) return err;
     }
     lost_ += skipped;
+  } else {
+    note_match(loss_, delivered_);
   }
   if (entry_out) *entry_out = entries_[delivered_];
   delivered_++;
@@ -233,6 +235,8 @@ std::string ChannelModel::wire(const Msg &seen) {
       std::string err = skip(wire_loss_, wired_, seen, &skipped);
       if (!err.empty()) return "on the wire, " + err;
     }
+  } else {
+    note_match(wire_loss_, wired_);
   }
   wired_++;
   if (wire_loss_.open && wire_loss_.limit_fixed && wired_ >= wire_loss_.limit) {
@@ -296,6 +300,18 @@ bool ChannelModel::resume_later(LossWindow &window, size_t &next, const Msg &see
   }
   window.copies.clear();
   return false;
+}
+
+// Keep the later copies of a message that matched in order while a window is open, because
+// it may be a copy accepted after a run of lost messages instead
+void ChannelModel::note_match(LossWindow &window, size_t index) {
+  if (!window.open || index < window.keep || !window.copies.empty()) return;
+  size_t limit = window.limit_fixed ? window.limit : entries_.size();
+  size_t last = std::min(index + window.max_lost, limit);
+  for (size_t k = index + 1; k <= last && k < entries_.size(); k++) {
+    if (entries_[k].msg == entries_[index].msg) window.copies.push_back(k);
+  }
+  if (!window.copies.empty()) window.resumed = index;
 }
 
 void ChannelModel::open_loss(const std::string &event, size_t keep, size_t max_lost,

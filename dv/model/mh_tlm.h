@@ -124,6 +124,7 @@ class ChannelModel {
  private:
   std::string skip(LossWindow &window, size_t &next, const Msg &seen, size_t *skipped);
   bool resume_later(LossWindow &window, size_t &next, const Msg &seen, size_t *skipped);
+  void note_match(LossWindow &window, size_t index);
 
   std::vector<Entry> entries_;
   size_t delivered_ = 0;
