@@ -287,13 +287,14 @@ Resets and registers
      - none
    * - Link reset alone in mid-traffic
      - ``top_reset_link_split_7_8``, ``top_reset_link_split_1_4``,
-       ``top_reset_link_split_8_31``, ``top_reset_link_far_full_7_8``,
+       ``top_reset_link_split_8_31``, ``top_reset_link_split_d0``,
+       ``top_reset_link_split_1_2_1to1``, ``top_reset_link_far_full_7_8``,
        ``top_reset_link_far_full_1_4``, ``top_reset_link_8_31_mid``
      - ``c_link_reset_alone``
    * - Link reset alone with a full transmit queue and a full fabric-side
        receive buffer
      - ``top_reset_full_link_7_8``, ``top_reset_full_link_1_4``,
-       ``top_reset_full_link_8_31``
+       ``top_reset_full_link_8_31``, ``top_reset_full_link_one_cycle_7_8``
      - ``c_link_reset_alone``
    * - Fabric reset alone in mid-traffic
      - ``top_reset_fabric_full_7_8``, ``top_reset_fabric_full_1_4``,
@@ -421,7 +422,8 @@ Corner cases of the requirements
      - Cover point
    * - A ratio change on one die while the other streams and a replay is
        in flight
-     - ``top_ratio_change_replay``, ``top_ratio_change_replay_s2050``
+     - ``top_ratio_change_replay``, ``top_ratio_change_replay_s2050``,
+       ``top_ratio_change_nak_chain``, ``top_ratio_change_timeout_1_30``
      - ``c_ratio_change_replay``
    * - A corrupted flit that carries the tail of a split message
      - ``top_corrupt_tail_nak``
