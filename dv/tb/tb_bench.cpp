@@ -569,7 +569,8 @@ void Bench::check_replay_timer(int d) {
 }
 
 // Open a recovery at a corrupted word. It is acked once the receiver's ack covers its flit,
-// and closed at the sender's first word after that which is not part of a replay.
+// and closed at the sender's first word after that which is not part of a replay, once every
+// NAK the receiver sent meanwhile has been answered.
 void Bench::follow_recoveries(int d, const mh::Flit &f, bool corrupt, bool fresh) {
   auto distance = [](int from, int to) { return (to - from + mh::kSeqMod) % mh::kSeqMod; };
   if (f.init()) return;
