@@ -117,7 +117,7 @@ assertions on, including the block invariants at the end of `mh_d2d`
 (remote and local credits never exceed the buffers they protect, and every
 crossing read finds the slot written for its index).
 
-`make test` runs 6 unit tests and 103 top-level cases. They cover traffic at
+`make test` runs 6 unit tests and 109 top-level cases. They cover traffic at
 fractional ratio pairs, corruption and replay, NAK and timeout meeting in one
 cycle, sequence wrap, PHY delays from 0 to 32, bring-up with skew, corrupted
 INITs and words held across a link drop, retrain causes, ratio changes with
@@ -126,7 +126,16 @@ mid-traffic with full queues and a transfer on every port in the first cycle
 after it, one- and two-cycle link resets, link-domain outputs checked quiet
 from the first reset edge, and the latency probe. A random soak of 614 cases
 (`dv/tests/soak.py`) found four failures. They were traced to the testbench,
-the model and two assertion windows, and each is now a case in the list.
+the model and two assertion windows, and each is now a case in the list. A
+second soak aimed at ratio changes at every corruption rate up to one word in
+30, split-message link resets at any ratio pair and PHY delay, and link resets
+of one to three cycles under full queues. Its 15 failures in 8,396 cases
+(seeds 300000 to 308399, without 304396 to 304399) were traced to the
+testbench and the model, and five of them are now cases in the list. On the
+final testbench, 6,000 more cases (seeds 308400 to 314399, 1,200 each of ratio
+changes, split-message resets, short `reset_full` link resets, and the plain
+reset and `reset_full` kinds) passed. The replay timer check that the soak
+led to is a listed known issue.
 
 `make formal` runs bounded proofs. The sequencer with the reset controller is
 proved at 10 ratios (depth 80 link cycles, 200 at 8/31 and 31/32). The
@@ -270,9 +279,10 @@ minutes of compiling.
 | Hold at BC before placement | `make synth` reports -1.9 ps of hold slack at BC on replay-RAM data pins, before clock-tree synthesis and hold repair. |
 | Synthesis figures per unit | The per-unit table comes from revision b921e63, not the present RTL. |
 | Two-die netlist test | `make gate`'s two-die testbench passed on the netlist of revision b921e63 and has not been run on the present one. |
-| Recovery stalls | A flit whose NAK is corrupted too waits for the replay timeout, which stalled the ports of die B for up to 281 link cycles in `top_ratio_change_replay_s2050` (`make test`). No figure of the specification bounds such a stall. The ratio-change tests report it apart from the change's own stall, as the Ratio change section of the specification describes. |
+| Recovery stalls | A flit whose NAK is corrupted too waits for the replay timeout, which stalled the ports of die B for up to 280 link cycles in `top_ratio_change_replay_s2050` (`make test`). No figure of the specification bounds such a stall. The ratio-change tests report it apart from the change's own stall, as the Ratio change section of the specification describes. |
+| Ratio-change stall rules | The specification sets only recoveries that the replay timeout ends apart from a change's stall, and counts a gap that began before the apply from its beginning. The testbench also sets NAK replays apart, and counts a gap that a recovery held before the apply from the apply, because no change causes or shortens either (the test plan, section Clocks and ratio changes). |
+| Replay timer | A replay that no NAK started came about REPLAY_TIMEOUT link cycles after the last flit of the previous replay, not after its start as the specification, section Replay, gives, so it was late by the length of that replay. In `top_replay_timer_7_8` (`make test`, a listed known issue) the next replay started 280 link cycles after the previous one, with REPLAY_TIMEOUT at 256. |
 | Low-latency class checks | The latency checks cannot tell whether the low-latency pass works at 1/1, where losing it costs one link cycle inside the bound. A low-latency message queued behind earlier messages of its channel is reported but not held to the bound. |
 | Crossing cover task at 1/4 | `mh_xing/r1_4_cover` does not reach `c_sync_restart` and `c_fab_reset_read` within depth 60 (nor 100), and is listed in `formal/known_issues`. The 1/1, 3/4 and 7/8 cover tasks reach both. |
 | `make formal` time | The crossing proof takes about 11 minutes at four jobs, most of it in the race task at 1/2 and 1/1 (depth 40). |
 | Bring-up assumptions | The quiet window assumes in-order delivery, a PHY delay of at most 32 link cycles, and held words delivered within that delay after link-up (the specification, section Bring-up). Each bring-up takes 128 link cycles longer. |
-| Soak | The soak driver steers clear of three bench limits (back-to-back NAK replays during a ratio change at high corruption rates, split-message resets at most ratio pairs, and `reset_full` link resets of one to three cycles), which are therefore not soaked. |
