@@ -134,7 +134,8 @@ of one to three cycles under full queues. Its 15 failures in 8,396 cases
 testbench and the model, and five of them are now cases in the list. On the
 final testbench, 6,000 more cases (seeds 308400 to 314399, 1,200 each of ratio
 changes, split-message resets, short `reset_full` link resets, and the plain
-reset and `reset_full` kinds) passed. The replay timer check that the soak
+reset and `reset_full` kinds) passed, and so did 3,000 cases of the default
+mix of kinds (seeds 314400 to 317399). The replay timer check that the soak
 led to is a listed known issue.
 
 `make formal` runs bounded proofs. The sequencer with the reset controller is
