@@ -65,6 +65,7 @@ Bench::Bench(const BenchConfig &cfg, VerilatedContext *ctx) : cfg_(cfg), ctx_(ct
     for (int k = 0; k < kDomains; k++) reset_until_[d][k] = uint64_t(cfg_.reset_cycles[d]);
     link_reset_from_[d] = Rat(0);
     link_reset_to_[d] = kNever;
+    link_reopen_[d] = kNever;
   }
 
   // Use APB clocks unrelated to the link clock and to each other
@@ -263,21 +264,7 @@ void Bench::post_link() {
     }
     if (reset_request_[d][kLink]) {
       reset_request_[d][kLink] = false;
-      outputs_at_link_reset_[d] = link_outputs(d);
-      dut_[d]->i_lnk_rst_n = 0;
-      in_reset_[d] = true;
-      reset_on_[d][kLink] = true;
-      resets_applied_[d][kLink]++;
-      received[d]->reset();
-      // The ports may accept until the link logic enters reset, at most 2q/p + 4
-      // link edges after the edge that samples the request
-      link_reset_from_[d] =
-          Rat(int64_t(link_edge_) + 1 + 2 * int64_t(fabric[d].q) / int64_t(fabric[d].p) + 4);
-      link_reset_to_[d] = kNever;
-      await_sync_[d] = true;
-      wire[d]->fresh_allowed++;
-      printf("  die %s link reset at link cycle %llu until %llu\n", kDieName[d],
-             (unsigned long long)link_edge_, (unsigned long long)reset_until_[d][kLink]);
+      apply_link_reset(d);
     }
   }
 
@@ -332,13 +319,28 @@ void Bench::post_link() {
             uint32_t(b[0]) | uint32_t(b[1]) << 8 | uint32_t(b[2]) << 16 | uint32_t(b[3]) << 24;
       }
       valid = up;
+
+      // Name the flit that a corrupted NUL or duplicate holds up once it reaches the receiver,
+      // as the first one the receiver has not accepted yet
+      if (valid && w.recovery != SIZE_MAX && !recoveries[w.recovery].named) {
+        recoveries[w.recovery].seq = received[d]->exp();
+        recoveries[w.recovery].named = true;
+      }
       if (valid) {
-        received[d]->word(mh::flit_decode(w.bytes), mh::flit_crc_ok(w.bytes), link_edge_ + 1);
+        mh::Flit f = mh::flit_decode(w.bytes);
+        received[d]->word(f, mh::flit_crc_ok(w.bytes), link_edge_ + 1);
+
+        // Restart the replay timer of the die when an ack advances it
+        if (!w.corrupt && !f.init() && f.ack != acked_view_[d]) {
+          acked_view_[d] = f.ack;
+          timer_restart_[d] = link_edge_;
+        }
       }
       if (valid && w.corrupt) crc_bad_received[d]++;
       if (valid && !w.corrupt && w.nak) {
         nak_received[d]++;
         nak_cycle[d] = link_edge_;
+        nak_since_run_[d]++;
       }
       if (valid && w.injected) injected_received[d]++;
       if (valid && w.held) held_received[d]++;
@@ -367,10 +369,15 @@ void Bench::post_link() {
     dut_[d]->i_ratio_p = fabric[d].p;
     dut_[d]->i_ratio_q = fabric[d].q;
 
-    // The adapter may accept again only after it has seen the first pulse out of reset
-    if (pulse && !in_reset_[d] && await_sync_[d]) {
+    // The adapter may accept again only after it has seen the first pulse out of reset, and
+    // the priming lap of the restart keeps the transmit ports closed for five fabric edges more
+    if (pulse && !in_reset_[d] && await_sync_[d] && link_edge_ + 1 >= link_leave_min_[d]) {
       await_sync_[d] = false;
-      link_reset_to_[d] = Rat(int64_t(link_edge_) + 1);
+      link_reopen_[d] = Rat(int64_t(link_edge_) + 1);
+      FabricClock c = fabric[d];
+      while (!(Rat(int64_t(link_edge_)) < c.next())) c.advance();
+      for (int edge = 1; edge < 5; edge++) c.advance();
+      link_reset_to_[d] = std::max(link_reopen_[d], c.next());
     }
   }
 
@@ -379,6 +386,33 @@ void Bench::post_link() {
     fail("no message accepted or delivered for " + std::to_string(cfg_.watchdog) +
          " link cycles with " + std::to_string(outstanding()) + " messages outstanding");
   }
+}
+
+// Drive a link reset request low from the current link edge on
+void Bench::apply_link_reset(int d) {
+  outputs_at_link_reset_[d] = link_outputs(d);
+  dut_[d]->i_lnk_rst_n = 0;
+  in_reset_[d] = true;
+  reset_on_[d][kLink] = true;
+  resets_applied_[d][kLink]++;
+  received[d]->reset();
+  // The ports may accept until the link logic enters reset, at most 2q/p + 4
+  // link edges after the edge that samples the request
+  int64_t first = int64_t(link_edge_) + 1;
+  link_reset_from_[d] = Rat(first + 2 * int64_t(fabric[d].q) / int64_t(fabric[d].p) + 4);
+  link_reset_to_[d] = kNever;
+  link_reopen_[d] = kNever;
+
+  // A short request is latched, so the link logic may leave reset no sooner than
+  // four cycles after the first edge that samples it
+  link_leave_min_[d] =
+      std::max(reset_until_[d][kLink] + 1, uint64_t(first) + uint64_t(kLinkResetCycles));
+  link_leave_max_[d] = std::max(reset_until_[d][kLink] + 1,
+                                uint64_t(link_reset_from_[d].num) + uint64_t(kLinkResetCycles));
+  await_sync_[d] = true;
+  wire[d]->fresh_allowed++;
+  printf("  die %s link reset at link cycle %llu until %llu\n", kDieName[d],
+         (unsigned long long)link_edge_, (unsigned long long)reset_until_[d][kLink]);
 }
 
 unsigned Bench::link_outputs(int d) const {
@@ -511,37 +545,91 @@ void Bench::phy_capture(int d) {
     } while (mh::flit_crc_ok(w.bytes));
     words_corrupted[d]++;
   }
-  follow_recoveries(d, f, w.corrupt);
+  // Note where each replay run starts, at its leading NUL, and whether a NAK started it
+  bool fresh = new_flit || (f.nul() && f.seq == wire[d]->next_seq());
+  if (!fresh && f.nul()) {
+    replay_runs[d].push_back(ReplayRun{link_edge_, nak_since_run_[d] > 0});
+    nak_since_run_[d] = 0;
+    check_replay_timer(d);
+  }
+  if (new_flit && f.seq == (acked_view_[d] + 1) % mh::kSeqMod) timer_restart_[d] = link_edge_;
+  follow_recoveries(d, f, w.corrupt, fresh);
+  if (w.corrupt && !f.init()) w.recovery = recoveries.size() - 1;
   phy_[1 - d].push_back(w);
 }
 
-// Open a recovery at a corrupted word, and close one once the receiver's ack covers its flit
-void Bench::follow_recoveries(int d, const mh::Flit &f, bool corrupt) {
+// Expect a replay that no NAK started to come REPLAY_TIMEOUT link cycles after the replay
+// timer last restarted, at a replay start, an ack that advanced or a flit sent with none
+// outstanding. The margin covers the pipeline between the wire and the timer.
+void Bench::check_replay_timer(int d) {
+  const int64_t margin = 8;
+  const ReplayRun &run = replay_runs[d].back();
+  int64_t waited = int64_t(run.start) - int64_t(timer_restart_[d]);
+  timer_restart_[d] = run.start;
+  if (cfg_.replay_timeout == 0 || run.by_nak || !link_active()) return;
+  if (waited >= cfg_.replay_timeout - margin && waited <= cfg_.replay_timeout + margin) return;
+  violation(std::string("die ") + kDieName[d] + " replay without a NAK started " +
+            std::to_string(waited) + " link cycles after its replay timer last restarted, " +
+            "REPLAY_TIMEOUT is " + std::to_string(cfg_.replay_timeout));
+}
+
+// Open a recovery at a corrupted word. It is acked once the receiver's ack covers its flit,
+// and closed at the sender's first word after that which is not part of a replay, once every
+// NAK the receiver sent meanwhile has been answered.
+void Bench::follow_recoveries(int d, const mh::Flit &f, bool corrupt, bool fresh) {
   auto distance = [](int from, int to) { return (to - from + mh::kSeqMod) % mh::kSeqMod; };
   if (f.init()) return;
 
-  // Note the receiver's NAKs, and the acks that end a recovery
+  // Note the receiver's NAKs and acks, the copy of the flit that the receiver took, and the end
+  // of the sender's replays. A NAK is answered once its sender has replayed after it arrived,
+  // or had nothing to replay then.
   for (Recovery &r : recoveries) {
-    if (r.sender == d || r.closed != UINT64_MAX) continue;
-    if (f.nak) r.naks.emplace_back(link_edge_, corrupt);
-    if (distance(r.base_ack, f.ack) >= distance(r.base_ack, r.seq)) r.closed = link_edge_;
+    if (r.closed != UINT64_MAX) continue;
+    if (r.sender == d) {
+      bool copy = !fresh && f.sequenced() && f.seq == r.seq && !corrupt;
+      if (copy && r.acked == UINT64_MAX && !replay_runs[d].empty()) {
+        r.copy_run = replay_runs[d].size() - 1;
+      }
+      bool all_answered = true;
+      for (size_t n = 0; n < r.naks.size(); n++) {
+        if (r.naks[n].second || r.nak_answered[n]) continue;
+        bool arrived = link_edge_ > r.naks[n].first + uint64_t(cfg_.delay);
+        bool nothing = fresh && (r.nak_acks[n] + 1) % mh::kSeqMod == f.seq;
+        r.nak_answered[n] = arrived && (!fresh || nothing);
+        all_answered = all_answered && r.nak_answered[n];
+      }
+      if (r.acked != UINT64_MAX && fresh && all_answered) r.closed = link_edge_;
+      continue;
+    }
+    if (f.nak) {
+      r.naks.emplace_back(link_edge_, corrupt);
+      r.nak_acks.push_back(f.ack);
+      r.nak_answered.push_back(false);
+    }
+    if (r.named && r.acked == UINT64_MAX &&
+        distance(r.base_ack, f.ack) >= distance(r.base_ack, r.seq)) {
+      r.acked = link_edge_;
+    }
   }
   if (f.nak) last_nak_ack_[d] = f.ack;
   if (!corrupt) return;
 
-  // Name the flit that the receiver must accept, its next one for a NUL or a duplicate
+  // Name the flit that the receiver must accept. A NUL carries no flit and a duplicate one
+  // that was accepted, so theirs is named when the word reaches the receiver.
   Recovery r;
   r.sender = d;
   r.sent = link_edge_;
   r.base_ack = wire[1 - d]->ack_seen();
   r.nul = f.nul();
   int ahead = distance(r.base_ack, f.seq);
-  bool outstanding = ahead >= 1 && ahead <= distance(r.base_ack, wire[d]->next_seq());
+  bool outstanding = !r.nul && ahead >= 1 && ahead < distance(r.base_ack, wire[d]->next_seq());
   r.seq = outstanding ? f.seq : (r.base_ack + 1) % mh::kSeqMod;
+  r.named = outstanding;
 
   // A lost replay of the flit that the receiver's last NAK asked for gets no second NAK
   int nak_ack = last_nak_ack_[1 - d];
-  r.nak_spent = nak_ack >= 0 && r.base_ack == nak_ack && r.seq == (nak_ack + 1) % mh::kSeqMod;
+  r.nak_spent = outstanding && nak_ack >= 0 && r.base_ack == nak_ack &&
+                r.seq == (nak_ack + 1) % mh::kSeqMod;
   recoveries.push_back(r);
 }
 
@@ -613,11 +701,18 @@ bool Bench::corrupt_word(int d, const mh::Flit &f, bool new_flit) {
 
 // Resets and deferred checks
 
-void Bench::reset(int die, Domain domain, uint64_t link_cycles) {
-  reset_request_[die][domain] = true;
+void Bench::reset(int die, Domain domain, uint64_t link_cycles, bool at_once) {
   reset_until_[die][domain] = link_edge_ + link_cycles;
 
+  // Drive a link reset at once when asked, so that the next link edge samples it
+  if (domain == kLink && at_once) {
+    apply_link_reset(die);
+    dut_[die]->eval();
+    return;
+  }
+
   // Count a link reset from the edge after the next one, the first to sample it low
+  reset_request_[die][domain] = true;
   if (domain == kLink) reset_until_[die][domain]++;
 }
 
@@ -640,9 +735,10 @@ bool Bench::offer_due(int d, const Rat &edge) const {
   if (in_reset_[d]) return false;
 
   // Ports reopen after the first sync pulse out of reset, at the next boundary until it is seen
-  if (!await_sync_[d]) return link_reset_to_[d] < edge;
+  if (!await_sync_[d]) return link_reopen_[d] < edge;
   FabricClock c = fabric[d];
-  while (!(c.index == 0 && c.start >= int64_t(next_link_))) c.advance();
+  int64_t earliest = std::max(int64_t(next_link_), int64_t(link_leave_min_[d]) - 1);
+  while (!(c.index == 0 && c.start >= earliest)) c.advance();
   return Rat(c.start + 1) < edge;
 }
 
@@ -1056,6 +1152,18 @@ int Bench::aims_left() const {
 // Credits a sender holds as the wire shows them: returned to it less messages it started
 int64_t Bench::remote_credits(int sender, int ch) const {
   return int64_t(wire[1 - sender]->returned[ch]) - int64_t(wire[sender]->started[ch]);
+}
+
+// Tell whether a recovery is open for a flit that has been sent, which an idle link ends
+bool Bench::recovering() const {
+  auto distance = [](int from, int to) { return (to - from + mh::kSeqMod) % mh::kSeqMod; };
+  for (const Recovery &r : recoveries) {
+    if (r.closed != UINT64_MAX) continue;
+    if (distance(r.base_ack, r.seq) < distance(r.base_ack, wire[r.sender]->next_seq())) {
+      return true;
+    }
+  }
+  return false;
 }
 
 bool Bench::link_active() const { return wire[0]->active_seen && wire[1]->active_seen; }

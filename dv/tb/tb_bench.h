@@ -116,6 +116,7 @@ struct RxPort {
 };
 
 // A corrupted word and the recovery after it, until the receiver accepts the flit it names
+// and the sender has finished every replay that the receiver's NAKs asked for meanwhile
 struct Recovery {
   int sender = 0;
   uint64_t sent = 0;
@@ -123,8 +124,19 @@ struct Recovery {
   int base_ack = 0;
   bool nul = false;
   bool nak_spent = false;
+  bool named = false;
+  uint64_t acked = UINT64_MAX;
   uint64_t closed = UINT64_MAX;
   std::vector<std::pair<uint64_t, bool>> naks;
+  std::vector<int> nak_acks;
+  std::vector<bool> nak_answered;
+  size_t copy_run = SIZE_MAX;
+};
+
+// A replay run on the wire, and whether a NAK that reached its sender started it
+struct ReplayRun {
+  uint64_t start = 0;
+  bool by_nak = false;
 };
 
 // Latency of one delivered message
@@ -182,6 +194,7 @@ struct BenchConfig {
   int corrupt_inits[kDies] = {0, 0};
   int corrupt_wraps = 0;
   bool phy_hold = false;
+  int replay_timeout = 0;
   uint64_t watchdog = 4000;
 };
 
@@ -219,9 +232,10 @@ class Bench {
   int64_t remote_credits(int sender, int ch) const;
 
   // Resets and sync faults
-  void reset(int die, Domain domain, uint64_t link_cycles);
+  void reset(int die, Domain domain, uint64_t link_cycles, bool at_once = false);
   bool in_reset(int die, Domain domain) const { return reset_on_[die][domain]; }
   uint64_t reset_release(int die, Domain domain) const { return reset_until_[die][domain]; }
+  uint64_t link_logic_released(int die) const { return link_leave_max_[die]; }
   unsigned outputs_at_link_reset(int die) const { return outputs_at_link_reset_[die]; }
   void sync_fault(int die, SyncFault fault) { sync_fault_[die] = fault; }
   bool sync_fault_pending(int die) const { return sync_fault_[die] != kSyncNone; }
@@ -264,6 +278,8 @@ class Bench {
   uint64_t ratio_loads[kDies] = {0, 0};
   uint64_t ratio_load_cycle[kDies] = {0, 0};
   std::vector<Recovery> recoveries;
+  std::vector<ReplayRun> replay_runs[kDies];
+  bool recovering() const;
   bool strict_nul_seq = true;
   uint64_t last_progress = 0;
 
@@ -274,6 +290,7 @@ class Bench {
     bool nak;
     bool injected = false;
     bool held = false;
+    size_t recovery = SIZE_MAX;
     uint8_t bytes[mh::kFlitBytes];
   };
   struct ApbRequest {
@@ -294,6 +311,7 @@ class Bench {
   void pre_link();
   void post_link();
   unsigned link_outputs(int die) const;
+  void apply_link_reset(int die);
   void check_link_outputs(int die);
   void check_fabric_outputs(int die);
   void check_apb_outputs(int die);
@@ -309,7 +327,8 @@ class Bench {
   void record_offer(int die);
   void phy_capture(int die);
   bool corrupt_word(int die, const mh::Flit &f, bool new_flit);
-  void follow_recoveries(int die, const mh::Flit &f, bool corrupt);
+  void follow_recoveries(int die, const mh::Flit &f, bool corrupt, bool fresh);
+  void check_replay_timer(int die);
   double uniform() { return std::uniform_real_distribution<double>(0.0, 1.0)(rng); }
 
   BenchConfig cfg_;
@@ -332,6 +351,9 @@ class Bench {
   bool last_word_init_[kDies] = {true, true};
   uint64_t last_aimed_ = 0;
   int last_nak_ack_[kDies] = {-1, -1};
+  uint64_t nak_since_run_[kDies] = {0, 0};
+  int acked_view_[kDies] = {mh::kSeqMod - 1, mh::kSeqMod - 1};
+  uint64_t timer_restart_[kDies] = {0, 0};
   uint64_t phy_en_cycles_ = 0;
   uint64_t words_sent_[kDies] = {0, 0};
   bool ratio_load_pre_[kDies] = {false, false};
@@ -347,6 +369,9 @@ class Bench {
   unsigned outputs_at_link_reset_[kDies] = {0, 0};
   Rat link_reset_from_[kDies];
   Rat link_reset_to_[kDies];
+  Rat link_reopen_[kDies];
+  uint64_t link_leave_min_[kDies] = {0, 0};
+  uint64_t link_leave_max_[kDies] = {0, 0};
   bool await_sync_[kDies] = {true, true};
   SyncFault sync_fault_[kDies] = {kSyncNone, kSyncNone};
   uint64_t sync_fault_at_[kDies] = {0, 0};

@@ -573,8 +573,82 @@ bool test_ratio_change(const CaseFile &cf, const BenchConfig &cfg, Bench &bench)
 
   Rat worst;
   Rat worst_recovery;
-  std::set<uint64_t> timeout_recoveries[tb::kDies];
+  std::set<size_t> timeout_recoveries;
   const char *side[2] = {"transmit", "receive"};
+
+  // Tell whether only the replay timeout can end a recovery, from the NAKs sent by a time
+  auto timeout_only = [](const tb::Recovery &r, const Rat &at) {
+    if (r.acked != UINT64_MAX && !(at < Rat(int64_t(r.acked)))) return false;
+    bool nak_sent = false, nak_arrived = false;
+    for (const auto &n : r.naks) {
+      if (at < Rat(int64_t(n.first))) break;
+      nak_sent = true;
+      nak_arrived = nak_arrived || !n.second;
+    }
+    return (nak_sent || r.nak_spent) && !nak_arrived;
+  };
+
+  // Find a recovery open at a time, one that only the timeout can end first
+  auto open_recovery = [&](const Rat &at) -> const tb::Recovery * {
+    const tb::Recovery *found = nullptr;
+    for (const tb::Recovery &r : bench.recoveries) {
+      bool still_open = r.closed == UINT64_MAX || at < Rat(int64_t(r.closed));
+      if (!(Rat(int64_t(r.sent)) <= at) || !still_open) continue;
+      if (timeout_only(r, at)) return &r;
+      if (found == nullptr) found = &r;
+    }
+    return found;
+  };
+
+  // Find the first time in a span at which a recovery is open, and that recovery
+  auto first_recovery = [&](const Rat &from, const Rat &to, Rat &opened) -> const tb::Recovery * {
+    opened = to;
+    for (const tb::Recovery &r : bench.recoveries) {
+      Rat sent(int64_t(r.sent));
+      bool ends_after = r.closed == UINT64_MAX || from < Rat(int64_t(r.closed));
+      if (!(sent < to) || !ends_after) continue;
+      Rat start = sent < from ? from : sent;
+      if (start < opened) opened = start;
+    }
+    return opened < to ? open_recovery(opened) : nullptr;
+  };
+
+  // Report a long recovery stall apart, with the words that caused it
+  auto report_recovery = [&](const Rat &stall, const std::string &port, const Rat &from,
+                             const Rat &at, const tb::Recovery &r) {
+    if (stall <= stall_limit) return;
+    if (worst_recovery < stall) worst_recovery = stall;
+    int receiver = 1 - r.sender;
+    bool timeout = timeout_only(r, at);
+    if (timeout) timeout_recoveries.insert(size_t(&r - bench.recoveries.data()));
+    std::string naks;
+    for (const auto &n : r.naks) {
+      naks += " " + std::to_string(n.first) + (n.second ? " (corrupted)" : "");
+    }
+    std::string how;
+    if (timeout && naks.empty()) {
+      how = std::string("die ") + kDieName[receiver] + " had already sent its NAK for this flit, "
+            "so only the replay timeout or a replay already under way could recover it";
+    } else if (timeout) {
+      how = std::string("NAK from die ") + kDieName[receiver] + " at link cycle" + naks +
+            ", so only the replay timeout or a replay already under way could recover it";
+    } else if (naks.empty()) {
+      how = "recovered by a replay already under way";
+    } else {
+      how = std::string("NAK from die ") + kDieName[receiver] + " at link cycle" + naks;
+    }
+    printf("    recovery stall of %s link cycles on the %s port from link cycle %s, not "
+           "counted against the change\n",
+           stall.str().c_str(), port.c_str(), from.str().c_str());
+    std::string end = r.acked == UINT64_MAX ? "not yet accepted"
+                      : "accepted by link cycle " + std::to_string(r.acked) +
+                            (r.closed == UINT64_MAX ? ", replay still running"
+                                                    : ", replay over at link cycle " +
+                                                          std::to_string(r.closed));
+    printf("      %s seq %d from die %s corrupted at link cycle %llu, %s, %s\n",
+           r.nul ? "NUL naming" : "flit", r.seq, kDieName[r.sender], (unsigned long long)r.sent,
+           how.c_str(), end.c_str());
+  };
   for (int i = 0; i < changes; i++) {
     int p = ratios[size_t(i) % ratios.size()].first;
     int q = ratios[size_t(i) % ratios.size()].second;
@@ -611,6 +685,21 @@ bool test_ratio_change(const CaseFile &cf, const BenchConfig &cfg, Bench &bench)
     size_t status_read = bench.apb_results[die].size();
     bench.apb_queue(die, false, MH_REG_STATUS, 0);
     if (!bench.run_cycles(uint64_t(cf.number("settle", 600)))) return false;
+
+    // Wait on for a port that a long replay recovery still holds, so that its stall is measured
+    auto all_moved = [&] {
+      for (int ch = 0; ch < mh::kChannels; ch++) {
+        if (bench.tx[die][ch].accepted == moved[0][ch]) return false;
+        if (bench.rx[die][ch].delivered == moved[1][ch]) return false;
+      }
+      return true;
+    };
+    if (!all_moved()) {
+      printf("    a port has not moved since the apply, waiting on\n");
+      if (!bench.run_until(all_moved, cfg.watchdog, "every port of the changing die to move")) {
+        return false;
+      }
+    }
 
     // Expect the change finished at the restart, whatever the link is recovering from
     if (bench.apb_results[die].size() <= status_read) {
@@ -656,66 +745,41 @@ bool test_ratio_change(const CaseFile &cf, const BenchConfig &cfg, Bench &bench)
           if (!(apply_time < g.second)) continue;
           Rat stall = g.second - g.first - period;
 
-          // Past the restart, a gap may wait on a corrupted word that is not yet accepted and
-          // that no NAK can recover, because every NAK for it was corrupted too or the receiver
-          // had spent its one NAK of the episode on the same flit. Only the replay timeout ends
-          // that, and no change can cause or shorten it, so that part is a recovery stall.
+          // A gap that already waited on a recovery before the change was applied counts
+          // against the change from the apply on, because the change began there
+          Rat start = g.first;
+          Rat waited = apply_time;
+          const tb::Recovery *before =
+              g.first < apply_time ? first_recovery(g.first, apply_time, waited) : nullptr;
+          if (before != nullptr) {
+            start = apply_time;
+            stall = g.second - start - period;
+            report_recovery(apply_time - g.first, port, g.first, waited, *before);
+          }
+
+          // Past the restart, the rest of a gap from the moment it waits on an open recovery
+          // is the recovery's, because no change can cause or shorten it
           bool before_resume = g.first < resume;
           Rat cut = before_resume ? restart_time : g.first;
-          const tb::Recovery *open = nullptr;
-          if (cut < g.second) {
-            for (const tb::Recovery &r : bench.recoveries) {
-              bool still_open = r.closed == UINT64_MAX || cut < Rat(int64_t(r.closed));
-              if (!(Rat(int64_t(r.sent)) <= cut) || !still_open) continue;
-              bool nak_sent = false, nak_arrived = false;
-              for (const auto &n : r.naks) {
-                if (cut < Rat(int64_t(n.first))) break;
-                nak_sent = true;
-                nak_arrived = nak_arrived || !n.second;
-              }
-              if ((nak_sent || r.nak_spent) && !nak_arrived) {
-                open = &r;
-                break;
-              }
-            }
-          }
+          Rat opened = cut;
+          const tb::Recovery *open = cut < g.second ? first_recovery(cut, g.second, opened)
+                                                    : nullptr;
 
           // Hold the change's own part to the limit
           Rat own = stall;
           if (open != nullptr) {
-            own = before_resume ? restart_time - g.first : Rat(0);
-            stall = g.second - cut;
+            own = opened - start;
+            if (own < Rat(0)) own = Rat(0);
+            stall = g.second - opened;
           }
           if (worst < own) worst = own;
           if (change_worst < own) change_worst = own;
           if (stall_limit < own) {
             bench.fail(port + " stalled for " + own.str() + " link cycles from link cycle " +
-                       g.first.str() + " in a ratio change, limit " + stall_limit.str());
+                       start.str() + " in a ratio change, limit " + stall_limit.str());
             return false;
           }
-          if (open == nullptr || stall <= stall_limit) continue;
-
-          // Report a long recovery stall apart, with the words that caused it
-          if (worst_recovery < stall) worst_recovery = stall;
-          int receiver = 1 - open->sender;
-          timeout_recoveries[open->sender].insert(open->sent);
-          std::string naks;
-          for (const auto &n : open->naks) {
-            if (cut < Rat(int64_t(n.first))) break;
-            naks += " " + std::to_string(n.first);
-          }
-          std::string why = naks.empty()
-                                ? std::string("die ") + kDieName[receiver] +
-                                      " had already sent its NAK for this flit"
-                                : std::string("NAK from die ") + kDieName[receiver] +
-                                      " corrupted at link cycle" + naks;
-          printf("    recovery stall of %s link cycles on the %s port from link cycle %s, not "
-                 "counted against the change\n",
-                 stall.str().c_str(), port.c_str(), cut.str().c_str());
-          printf("      %s seq %d from die %s corrupted at link cycle %llu, %s, so the replay "
-                 "timeout recovered it, accepted at link cycle %llu\n",
-                 open->nul ? "NUL naming" : "flit", open->seq, kDieName[open->sender],
-                 (unsigned long long)open->sent, why.c_str(), (unsigned long long)open->closed);
+          if (open != nullptr) report_recovery(stall, port, opened, opened, *open);
         }
       }
     }
@@ -727,20 +791,34 @@ bool test_ratio_change(const CaseFile &cf, const BenchConfig &cfg, Bench &bench)
   printf("  drain\n");
   if (!bench.drain(uint64_t(cf.number("drain", 20000)))) return false;
 
-  // Expect a replay timeout for every recovery stall, read only now so as not to move the traffic
+  // Expect a replay timeout for every recovery stall that a replay run without a NAK ended,
+  // read only now so as not to move the traffic. Recoveries that one run ended count once.
+  std::set<size_t> timeout_ends[tb::kDies];
+  for (size_t index : timeout_recoveries) {
+    const tb::Recovery &r = bench.recoveries[index];
+    if (r.copy_run == SIZE_MAX || bench.replay_runs[r.sender][r.copy_run].by_nak) continue;
+    timeout_ends[r.sender].insert(r.copy_run);
+  }
   for (int d = 0; d < tb::kDies; d++) {
-    if (timeout_recoveries[d].empty()) continue;
+    if (timeout_ends[d].empty()) continue;
     uint32_t timeouts = 0;
     if (!tb::read_reg(bench, d, MH_REG_CNT_TIMEOUT, timeouts)) return false;
     printf("  die %s replay timeouts %u, recoveries behind the recovery stalls %zu\n", kDieName[d],
-           timeouts, timeout_recoveries[d].size());
-    if (timeouts < timeout_recoveries[d].size()) {
+           timeouts, timeout_ends[d].size());
+    if (timeouts < timeout_ends[d].size()) {
       bench.fail(std::string("die ") + kDieName[d] + " counted fewer replay timeouts than the "
                  "recovery stalls put down to them");
       return false;
     }
   }
   if (cf.number("check_credits", 0) != 0) {
+    // Stop corrupting and let every recovery end, because a credit return may still wait on a
+    // replay when the last message is delivered
+    bench.set_corrupt_rate(0.0);
+    if (!bench.run_until([&] { return !bench.recovering(); }, cfg.watchdog,
+                         "every replay recovery to end")) {
+      return false;
+    }
     if (!bench.run_cycles(300)) return false;
     for (int d = 0; d < tb::kDies; d++) {
       if (!tb::check_remote_credits(bench, d)) return false;
@@ -920,7 +998,7 @@ int main(int argc, char **argv) {
       "split_both",    "probe_senders", "retrain_cause", "retrain_die",   "retrain_after",
       "reset_accesses", "phy_hold",      "sweep",         "active_at_reset", "ll_enable_a",
       "ll_enable_b",   "min_lowlat",    "min_behind",    "target_die",      "clear_after",
-      "delays"};
+      "delays",        "check_replay_timer"};
   for (const auto &item : cf.items) {
     bool known = item.first.find('.') != std::string::npos;
     for (const char *key : kKeys) known = known || item.first == key;
@@ -960,6 +1038,7 @@ int main(int argc, char **argv) {
   cfg.corrupt_wraps = int(cf.number("corrupt_wraps", 0));
   cfg.watchdog = uint64_t(cf.number("watchdog", 4000));
   cfg.phy_hold = cf.number("phy_hold", 0) != 0;
+  cfg.replay_timeout = cf.number("check_replay_timer", 0) != 0 ? MH_REPLAY_TIMEOUT_RESET : 0;
   // Refuse a case without a test kind, which would otherwise run nothing and pass
   if (!cf.has("test")) {
     printf("FAIL %s: no test kind\n", cfg.name.c_str());
