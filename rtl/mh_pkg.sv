@@ -44,6 +44,15 @@ package mh_pkg;
   localparam int unsigned RATIO_BITS = 6;
   localparam int unsigned Q_MAX = 32;
 
+  // Replay controls
+  localparam int unsigned REPLAY_TIMEOUT_BITS = 16;
+  localparam int unsigned REPLAY_LIMIT_BITS = 8;
+
+  // Error events, from mh_pack and mh_retry, and lost messages per channel from mh_pack and
+  // mh_unpack
+  localparam int unsigned PROTO_ERR_BITS = 2;
+  localparam int unsigned LOST_MSG_BITS = 2 * CHANNELS;
+
   // Arbitration weights
   localparam int unsigned WEIGHT_BITS = 4;
 
@@ -137,5 +146,11 @@ package mh_pkg;
     LINK_ACTIVE = 3'd4,
     LINK_RETRAIN = 3'd5
   } mh_link_state_e;
+
+  // Ratio range p/q, 1/4 to 1 with q up to Q_MAX. Lowest terms are checked apart.
+  function automatic logic ratio_in_range(input logic [RATIO_BITS-1:0] p,
+                                          input logic [RATIO_BITS-1:0] q);
+    return (p != '0) && (p <= q) && (q <= RATIO_BITS'(Q_MAX)) && ({p, 2'b00} >= {2'b00, q});
+  endfunction
 
 endpackage

@@ -27,14 +27,14 @@ module mh_regs
     output logic                     o_irq,
 
     // Configuration, link domain
-    output logic                                   o_link_en,
-    output logic                                   o_sw_retrain,
-    output logic [  CHANNELS-1:0]                  o_ch_en,
-    output logic [  CHANNELS-1:0][WEIGHT_BITS-1:0] o_weight,
-    output logic                                   o_ll_en,
-    output logic [CLASS_BITS-1:0]                  o_ll_class,
-    output logic [          15:0]                  o_replay_timeout,
-    output logic [           7:0]                  o_replay_limit,
+    output logic                                            o_link_en,
+    output logic                                            o_sw_retrain,
+    output logic [           CHANNELS-1:0]                  o_ch_en,
+    output logic [           CHANNELS-1:0][WEIGHT_BITS-1:0] o_weight,
+    output logic                                            o_ll_en,
+    output logic [         CLASS_BITS-1:0]                  o_ll_class,
+    output logic [REPLAY_TIMEOUT_BITS-1:0]                  o_replay_timeout,
+    output logic [  REPLAY_LIMIT_BITS-1:0]                  o_replay_limit,
 
     // Ratio change
     output logic                  o_pend_valid,
@@ -63,19 +63,19 @@ module mh_regs
     input  logic [PROBE_TIME_BITS-1:0] i_probe_rx_time,
 
     // Counter events
-    input logic              i_evt_crc_err,
-    input logic              i_evt_nak_sent,
-    input logic              i_evt_nak_rcvd,
-    input logic              i_evt_replay,
-    input logic              i_evt_replayed_flit,
-    input logic              i_evt_timeout,
-    input logic              i_evt_retrain,
-    input logic              i_evt_sync_err,
-    input logic [       1:0] i_evt_proto_err,
-    input logic              i_evt_null_drop,
-    input logic [SEQ_BITS:0] i_evt_lost_flits,
-    input logic [       3:0] i_evt_lost_msg,
-    input logic              i_evt_replay_limit
+    input logic                      i_evt_crc_err,
+    input logic                      i_evt_nak_sent,
+    input logic                      i_evt_nak_rcvd,
+    input logic                      i_evt_replay,
+    input logic                      i_evt_replayed_flit,
+    input logic                      i_evt_timeout,
+    input logic                      i_evt_retrain,
+    input logic                      i_evt_sync_err,
+    input logic [PROTO_ERR_BITS-1:0] i_evt_proto_err,
+    input logic                      i_evt_null_drop,
+    input logic [        SEQ_BITS:0] i_evt_lost_flits,
+    input logic [ LOST_MSG_BITS-1:0] i_evt_lost_msg,
+    input logic                      i_evt_replay_limit
 );
 
   logic                       req_toggle;

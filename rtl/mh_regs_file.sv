@@ -32,15 +32,15 @@ module mh_regs_file
     input  logic i_far_echo,
 
     // Configuration
-    output logic                                   o_link_en,
-    output logic                                   o_sw_retrain,
-    output logic [  CHANNELS-1:0]                  o_ch_en,
-    output logic [  CHANNELS-1:0][WEIGHT_BITS-1:0] o_weight,
-    output logic                                   o_ll_en,
-    output logic [CLASS_BITS-1:0]                  o_ll_class,
-    output logic [          15:0]                  o_replay_timeout,
-    output logic [           7:0]                  o_replay_limit,
-    output logic                                   o_irq,
+    output logic                                            o_link_en,
+    output logic                                            o_sw_retrain,
+    output logic [           CHANNELS-1:0]                  o_ch_en,
+    output logic [           CHANNELS-1:0][WEIGHT_BITS-1:0] o_weight,
+    output logic                                            o_ll_en,
+    output logic [         CLASS_BITS-1:0]                  o_ll_class,
+    output logic [REPLAY_TIMEOUT_BITS-1:0]                  o_replay_timeout,
+    output logic [  REPLAY_LIMIT_BITS-1:0]                  o_replay_limit,
+    output logic                                            o_irq,
 
     // Ratio change
     output logic                  o_pend_valid,
@@ -69,19 +69,19 @@ module mh_regs_file
     input  logic [PROBE_TIME_BITS-1:0] i_probe_rx_time,
 
     // Counter events
-    input logic              i_evt_crc_err,
-    input logic              i_evt_nak_sent,
-    input logic              i_evt_nak_rcvd,
-    input logic              i_evt_replay,
-    input logic              i_evt_replayed_flit,
-    input logic              i_evt_timeout,
-    input logic              i_evt_retrain,
-    input logic              i_evt_sync_err,
-    input logic [       1:0] i_evt_proto_err,
-    input logic              i_evt_null_drop,
-    input logic [SEQ_BITS:0] i_evt_lost_flits,
-    input logic [       3:0] i_evt_lost_msg,
-    input logic              i_evt_replay_limit
+    input logic                      i_evt_crc_err,
+    input logic                      i_evt_nak_sent,
+    input logic                      i_evt_nak_rcvd,
+    input logic                      i_evt_replay,
+    input logic                      i_evt_replayed_flit,
+    input logic                      i_evt_timeout,
+    input logic                      i_evt_retrain,
+    input logic                      i_evt_sync_err,
+    input logic [PROTO_ERR_BITS-1:0] i_evt_proto_err,
+    input logic                      i_evt_null_drop,
+    input logic [        SEQ_BITS:0] i_evt_lost_flits,
+    input logic [ LOST_MSG_BITS-1:0] i_evt_lost_msg,
+    input logic                      i_evt_replay_limit
 );
 
   localparam int unsigned INC_BITS = SEQ_BITS + 1;
@@ -147,8 +147,8 @@ module mh_regs_file
   logic [CLASS_BITS-1:0] ll_class_r;
   logic [APB_DATA_BITS-1:0] probe_ctrl_r;
   logic probe_arm_r;
-  logic [15:0] replay_timeout_r;
-  logic [7:0] replay_limit_r;
+  logic [REPLAY_TIMEOUT_BITS-1:0] replay_timeout_r;
+  logic [REPLAY_LIMIT_BITS-1:0] replay_limit_r;
   logic [RATIO_BITS-1:0] shadow_p_r;
   logic [RATIO_BITS-1:0] shadow_q_r;
   logic [RATIO_BITS-1:0] pend_p_r;
@@ -291,8 +291,8 @@ module mh_regs_file
       end
       REG_WEIGHTS:        rdata = weights_r;
       REG_LL_CLASS:       rdata[CLASS_BITS-1:0] = ll_class_r;
-      REG_REPLAY_TIMEOUT: rdata[15:0] = replay_timeout_r;
-      REG_REPLAY_LIMIT:   rdata[7:0] = replay_limit_r;
+      REG_REPLAY_TIMEOUT: rdata[REPLAY_TIMEOUT_BITS-1:0] = replay_timeout_r;
+      REG_REPLAY_LIMIT:   rdata[REPLAY_LIMIT_BITS-1:0] = replay_limit_r;
       REG_RATIO_SHADOW: begin
         rdata[RATIO_P+:RATIO_BITS] = shadow_p_r;
         rdata[RATIO_Q+:RATIO_BITS] = shadow_q_r;
@@ -415,10 +415,12 @@ module mh_regs_file
         ll_class_r <= (ll_class_r & ~wmask[CLASS_BITS-1:0]) | wbits[CLASS_BITS-1:0];
       end
       if (wr && sel_replay_timeout) begin
-        replay_timeout_r <= (replay_timeout_r & ~wmask[15:0]) | wbits[15:0];
+        replay_timeout_r <= (replay_timeout_r & ~wmask[REPLAY_TIMEOUT_BITS-1:0]) |
+            wbits[REPLAY_TIMEOUT_BITS-1:0];
       end
       if (wr && sel_replay_limit) begin
-        replay_limit_r <= (replay_limit_r & ~wmask[7:0]) | wbits[7:0];
+        replay_limit_r <= (replay_limit_r & ~wmask[REPLAY_LIMIT_BITS-1:0]) |
+            wbits[REPLAY_LIMIT_BITS-1:0];
       end
       if (wr && sel_irq_enable) begin
         irq_enable_r <= (irq_enable_r & ~wmask[IRQ_BITS-1:0]) | wbits[IRQ_BITS-1:0];
@@ -460,9 +462,7 @@ module mh_regs_file
     end
   end
 
-  assign ratio_valid = (shadow_p_r != '0) && (shadow_p_r <= shadow_q_r) &&
-                       (shadow_q_r <= RATIO_BITS'(Q_MAX)) &&
-                       ({shadow_p_r, 2'b00} >= {2'b00, shadow_q_r}) && ratio_coprime;
+  assign ratio_valid = ratio_in_range(shadow_p_r, shadow_q_r) && ratio_coprime;
 
   // Ratio shadow, apply and pending copy
   always_comb begin
@@ -617,9 +617,9 @@ module mh_regs_file
 
   // Pending ratio is valid and stable until the switch
   a_pend_valid_ratio :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_pend_valid |-> o_pend_p != '0 && o_pend_p <= o_pend_q && o_pend_q <= RATIO_BITS'(Q_MAX) &&
-      {o_pend_p, 2'b00} >= {2'b00, o_pend_q});
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pend_valid |-> ratio_in_range(
+      o_pend_p, o_pend_q
+  ));
 
   logic [2*RATIO_BITS-1:0] pend_ratio;
   assign pend_ratio = {o_pend_p, o_pend_q};

@@ -111,8 +111,8 @@ package mh_regs_pkg;
 
   // Reset values
   localparam logic [WEIGHT_BITS-1:0] WEIGHT_RESET = 4'd1;
-  localparam logic [15:0] REPLAY_TIMEOUT_RESET = 16'd256;
-  localparam logic [7:0] REPLAY_LIMIT_RESET = 8'd8;
+  localparam logic [REPLAY_TIMEOUT_BITS-1:0] REPLAY_TIMEOUT_RESET = 16'd256;
+  localparam logic [REPLAY_LIMIT_BITS-1:0] REPLAY_LIMIT_RESET = 8'd8;
   localparam logic [RATIO_BITS-1:0] RATIO_RESET = 6'd1;
 
   // Multiples of a small prime below 2**RATIO_BITS, one bit per value

@@ -56,6 +56,9 @@ module mh_rseq
 
   localparam int unsigned SUM_BITS = RATIO_BITS + 1;
   localparam logic [XING_IDX_BITS-1:0] PRIME_LAST = XING_IDX_BITS'(XING_SLOTS - 1);
+  localparam int unsigned HOLD_READS = 2;
+  localparam int unsigned HOLD_READ_BITS = unsigned'($clog2(HOLD_READS + 1));
+  localparam logic [HOLD_READ_BITS-1:0] HOLD_DONE = HOLD_READ_BITS'(HOLD_READS);
 
   // One link cycle of the schedule
   typedef struct packed {
@@ -69,12 +72,6 @@ module mh_rseq
     logic prime;
     logic [XING_IDX_BITS-1:0] idx;
   } cycle_t;
-
-  // Valid ratio, lowest terms not checked
-  function automatic logic ratio_valid(input logic [RATIO_BITS-1:0] p,
-                                       input logic [RATIO_BITS-1:0] q);
-    return (p != '0) && (p <= q) && (q <= RATIO_BITS'(Q_MAX)) && ({p, 2'b00} >= {2'b00, q});
-  endfunction
 
   // Twice x modulo q, for x < q
   function automatic logic [RATIO_BITS-1:0] double_mod(input logic [RATIO_BITS-1:0] x,
@@ -125,7 +122,7 @@ module mh_rseq
   logic [RATIO_BITS-1:0] act_p_r;
   logic [RATIO_BITS-1:0] act_q_r;
   logic done_r;
-  logic [1:0] hold_reads_r;
+  logic [HOLD_READ_BITS-1:0] hold_reads_r;
   logic drained_r;
 
   logic run_ratio_ok;
@@ -170,7 +167,7 @@ module mh_rseq
 
   // Check the sync pulse against the schedule. A bad pulse only clears the
   // next state, so the enables of this cycle still take effect.
-  assign run_ratio_ok = ratio_valid(i_run_p, i_run_q);
+  assign run_ratio_ok = ratio_in_range(i_run_p, i_run_q);
   assign sync_bad = locked_r && (i_sync != now_r.bound);
 
   // Take the echo as the fabric state only once it covers the last start of
@@ -389,7 +386,7 @@ module mh_rseq
   assign load_now = next_r.load && !stop_r;
 
   // Take a switch request on its rising edge
-  assign switch_rise = i_switch && !switch_seen_r && i_pend_valid && ratio_valid(
+  assign switch_rise = i_switch && !switch_seen_r && i_pend_valid && ratio_in_range(
       i_pend_p, i_pend_q
   );
 
@@ -440,10 +437,10 @@ module mh_rseq
       hold_reads_r <= '0;
       drained_r    <= 1'b0;
     end else begin
-      if ((tx_on_edge || tx_late) && tx_hold && (hold_reads_r != 2'd2)) begin
+      if ((tx_on_edge || tx_late) && tx_hold && (hold_reads_r != HOLD_DONE)) begin
         hold_reads_r <= hold_reads_r + 1'b1;
       end
-      if ((hold_reads_r == 2'd2) || !xing_run_r) begin
+      if ((hold_reads_r == HOLD_DONE) || !xing_run_r) begin
         drained_r <= 1'b1;
       end
     end
@@ -628,7 +625,7 @@ module mh_rseq
   // A switch request comes with a checked pending ratio
   a_switch_pending :
   assert property (@(posedge i_lnk_clk) disable iff (!i_lnk_rst_n)
-      (i_switch && !switch_seen_r) |-> i_pend_valid && ratio_valid(
+      (i_switch && !switch_seen_r) |-> i_pend_valid && ratio_in_range(
       i_pend_p, i_pend_q
   ));
 

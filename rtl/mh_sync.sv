@@ -10,9 +10,12 @@ module mh_sync #(
     output logic [WIDTH-1:0] o_q
 );
 
-  // This is the one place where a library synchronizer cell goes. Every
-  // bit is synchronized on its own, so a bus must only carry levels that
-  // are allowed to arrive one cycle apart.
+  // Every level that the design passes between clock domains goes through
+  // this wrapper, which holds two plain flops. Replace them with your
+  // library's synchronizer cell of at least two stages, with the same reset
+  // value, because plain flops give no metastability protection in silicon.
+  // Every bit is synchronized on its own, so a bus must only carry levels
+  // that are allowed to arrive one cycle apart.
   logic [WIDTH-1:0] meta_r;
   logic [WIDTH-1:0] sync_r;
 
