@@ -1139,6 +1139,13 @@ reset has ended never ends with PSLVERR. It waits at most 28 link cycles plus
 access that was waiting when the link reset started ends with PSLVERR after 8
 APB cycles, and any effect it had was cleared by the reset.
 
+From the first link edge that samples ``i_lnk_rst_n`` low, the register file
+performs no access and holds its acknowledge, so an access still in progress
+ends with PSLVERR once the APB side sees the link domain in reset. An access
+that the register file performed before that edge can still end without
+PSLVERR, because its acknowledge may reach the APB side first. Its effect is
+then lost with the rest of the register file.
+
 
 Registers
 ---------

@@ -309,6 +309,10 @@ Resets and registers
    * - Latency probe, marker message time-stamped end to end
      - ``unit_regs``, ``top_probe_1to1``, ``top_probe_7_8``, ``top_probe_8_31``
      - none, checked by the tests
+   * - APB write that meets a one-cycle link reset request 0 to 14 link
+       cycles after it starts, at 1/1 and 7/8
+     - ``top_apb_reset_1_1``, ``top_apb_reset_7_8``
+     - none, checked by the tests
 
 The ``top_reset_full_*`` tests stall every consumer until both dies have
 spent their remote credits, and check from the model that the reset die holds

@@ -7,7 +7,7 @@ module mh_regs_file
     input logic i_clk,
     input logic i_rst_n,
 
-    // Link reset requested, which holds the interrupt low
+    // Link reset requested, which holds the interrupt low and stops accesses
     input logic i_stop,
 
     // Request from the APB front end
@@ -214,10 +214,12 @@ module mh_regs_file
   assign o_in_reset = in_reset_r;
   assign o_open     = open_link;
 
-  // Capture a new request while both sides are open, then execute it in the next cycle
+  // Capture a new request while both sides are open, then execute it in the next cycle.
+  // Neither step is taken once a link reset is requested, and the acknowledge is held, so
+  // an access still waiting then ends with PSLVERR when the APB side sees the link close.
   assign run        = open_link && far_open;
-  assign capture    = run && !acc_valid_r && (req_toggle_r != ack_toggle_r);
-  assign exec       = run && acc_valid_r;
+  assign capture    = run && !i_stop && !acc_valid_r && (req_toggle_r != ack_toggle_r);
+  assign exec       = run && !i_stop && acc_valid_r;
   assign wr         = exec && acc_write_r;
 
   always_ff @(posedge i_clk) begin
@@ -609,6 +611,15 @@ module mh_regs_file
 
   a_no_capture_closed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) capture |-> open_link && far_open);
+
+  // No access and no acknowledge once a link reset is requested
+  a_no_exec_stop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) exec |-> !i_stop);
+
+  a_ack_held_stop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_stop && run |=> o_ack_toggle == $past(
+      o_ack_toggle
+  ));
 
   a_ack_follows_closed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !run |=> o_ack_toggle == $past(

@@ -205,6 +205,7 @@ class Bench {
   void inject_word(int die, const uint8_t bytes[mh::kFlitBytes]);
   int aims_left() const;
   bool phy_link_en(int die) const { return dut_[die]->o_phy_link_en; }
+  const Vmh_d2d &dut(int die) const { return *dut_[die]; }
   bool apb_busy(int die) const { return apb_[die].state != 0; }
   int64_t remote_credits(int sender, int ch) const;
 

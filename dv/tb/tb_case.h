@@ -57,5 +57,6 @@ bool test_probe(const CaseFile &cf, const BenchConfig &cfg, Bench &bench);
 bool test_retrain(const CaseFile &cf, const BenchConfig &cfg, Bench &bench);
 bool test_held_words(const CaseFile &cf, const BenchConfig &cfg, Bench &bench);
 bool test_nak_timeout(const CaseFile &cf, const BenchConfig &cfg, Bench &bench);
+bool test_apb_reset(const CaseFile &cf, const BenchConfig &cfg, Bench &bench);
 
 }  // namespace tb

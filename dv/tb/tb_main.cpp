@@ -918,7 +918,8 @@ int main(int argc, char **argv) {
       "resume",        "sync_die",      "sync_fault",    "fault_after",    "warm_up",
       "stall_corrupt_rate", "stall_naks", "stall_hold",  "drop_length",    "pairs",
       "split_both",    "probe_senders", "retrain_cause", "retrain_die",   "retrain_after",
-      "reset_accesses", "phy_hold",      "sweep",         "active_at_reset"};
+      "reset_accesses", "phy_hold",      "sweep",         "active_at_reset", "lead_min",
+      "lead_max"};
   for (const auto &item : cf.items) {
     bool known = item.first.find('.') != std::string::npos;
     for (const char *key : kKeys) known = known || item.first == key;
@@ -999,6 +1000,8 @@ int main(int argc, char **argv) {
     ok = tb::test_held_words(cf, cfg, bench);
   } else if (test == "nak_timeout") {
     ok = tb::test_nak_timeout(cf, cfg, bench);
+  } else if (test == "apb_reset") {
+    ok = tb::test_apb_reset(cf, cfg, bench);
   } else {
     bench.fail("unknown test kind " + test);
   }

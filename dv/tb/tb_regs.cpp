@@ -4,7 +4,9 @@
 
 #include <cstdio>
 
+#include "Vmh_d2d___024root.h"
 #include "mh_d2d_regs.h"
+#include "tb_case.h"
 
 namespace tb {
 
@@ -17,6 +19,12 @@ std::string hex(uint32_t v) {
 }
 
 std::string die_name(int die) { return die == 0 ? "die A" : "die B"; }
+
+// Acknowledge toggle of the link-domain register file, which flips at the edge that
+// performs an access
+bool ack_toggle(const Bench &bench, int die) {
+  return bench.dut(die).rootp->mh_d2d__DOT__u_regs__DOT__u_file__DOT__ack_toggle_r;
+}
 
 }  // namespace
 
@@ -126,6 +134,83 @@ bool check_remote_credits(Bench &bench, int die) {
   if (msg != uint32_t(mh::kRxCredits) || str != uint32_t(mh::kRxCredits)) {
     bench.fail(die_name(die) + " remote credits " + std::to_string(msg) + " and " +
                std::to_string(str) + " when idle, expected RX_CREDITS on both");
+    return false;
+  }
+  return true;
+}
+
+// Write IRQ_ENABLE on die A and request a one-cycle link reset a given number of link cycles
+// after the access starts. The access must end with PSLVERR unless the register file performed
+// it before the first link edge that sampled the request. No port shows that edge for an
+// access performed just before it, so the register file's acknowledge toggle is read instead.
+bool test_apb_reset(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
+  const int die = 0;
+  int first = int(cf.number("lead_min", 0));
+  int last = int(cf.number("lead_max", first));
+  int failed_accesses = 0;
+  (void)cfg;
+  if (!bring_up(bench)) return false;
+
+  for (int lead = first; lead <= last; lead++) {
+    // Start each lead with the link active again, which sets LINK_UP in IRQ_STATUS
+    uint32_t status = 0;
+    for (int poll = 0; poll < 200 && !(status & MH_IRQ_LINK_UP_MASK); poll++) {
+      if (!read_reg(bench, die, MH_REG_IRQ_STATUS, status)) return false;
+      if (!(status & MH_IRQ_LINK_UP_MASK) && !bench.run_cycles(20)) return false;
+    }
+    if (!(status & MH_IRQ_LINK_UP_MASK)) {
+      bench.fail("IRQ_STATUS.LINK_UP never set before lead " + std::to_string(lead));
+      return false;
+    }
+    if (!write_reg(bench, die, MH_REG_IRQ_ENABLE, 0) || !bench.run_cycles(10)) return false;
+
+    // Start the write and request the reset lead link cycles later
+    size_t index = bench.apb_results[die].size();
+    bench.apb_queue(die, true, MH_REG_IRQ_ENABLE, MH_IRQ_LINK_UP_MASK);
+    if (!bench.run_until([&] { return bench.apb_busy(die); }, 1000, "the write to start")) {
+      return false;
+    }
+    bool ack_before = ack_toggle(bench, die);
+    if (!bench.run_cycles(uint64_t(lead))) return false;
+    uint64_t request = bench.link_cycle();
+    bench.reset(die, kLink, 1);
+
+    // The first edge that samples the request is the second one from here
+    if (!bench.run_cycles(1)) return false;
+    bool performed = ack_toggle(bench, die) != ack_before;
+    uint64_t sampled = bench.link_cycle() + 1;
+    if (!bench.run_until([&] { return bench.apb_results[die].size() > index; }, 5000,
+                         "the write to end")) {
+      return false;
+    }
+    const ApbResult &r = bench.apb_results[die][index];
+    printf("  lead %d: write of IRQ_ENABLE from link cycle %llu to %llu, reset requested at %llu "
+           "and sampled at %llu, PSLVERR %d, performed before the request %d\n",
+           lead, (unsigned long long)r.start, (unsigned long long)r.end,
+           (unsigned long long)request, (unsigned long long)sampled, int(r.slverr),
+           int(performed));
+    if (!r.slverr && !performed) {
+      printf("  lead %d: the write ended without PSLVERR after meeting the reset\n", lead);
+      failed_accesses++;
+    }
+
+    // An access after the reset ends without PSLVERR and finds the reset value
+    uint32_t enable = 0xffffffffu;
+    if (!bench.run_until([&] { return !bench.in_reset(die, kLink); }, 5000, "reset end") ||
+        !read_reg(bench, die, MH_REG_IRQ_ENABLE, enable)) {
+      return false;
+    }
+    if (enable != 0) {
+      bench.fail("IRQ_ENABLE reads " + hex(enable) + " after the link reset of lead " +
+                 std::to_string(lead));
+      return false;
+    }
+  }
+
+  if (failed_accesses > 0) {
+    bench.fail(std::to_string(failed_accesses) +
+               " writes ended without PSLVERR although the register file had not performed "
+               "them before the link reset request");
     return false;
   }
   return true;
