@@ -446,7 +446,9 @@ the next sync pulse. It does not drain on the old phase, because after a phase
 slip the old schedule no longer gives a full link period. Messages in the
 crossings at that moment may be lost, at most XING_SLOTS = 4 per crossing. A
 pulse one cycle late counts two sync errors, one for the missing pulse and one
-for the late one.
+for the late one. In the first link cycle after a ratio strobe, the adapter
+also checks that ``i_ratio_p`` and ``i_ratio_q`` show the ratio it strobed,
+and it handles a mismatch as a sync error.
 
 The clock generator follows this contract:
 
@@ -1031,9 +1033,15 @@ that the strobe marks. A sync pulse in a wrong link cycle while the sequencer
 waits for lock gives a lock at the wrong phase, which only the next pulse
 reveals. The sequencer therefore loads a ratio only once a sync pulse has
 arrived at its expected phase after the last lock. After a reset or a sync
-error a change waits for that pulse, which adds at most one hyperperiod. A
-sync error before the strobe postpones the change to a boundary after the
-relock, so a change is made in full or not at all.
+error a change waits for that pulse, which adds at most one hyperperiod.
+
+No strobe is issued in a link cycle whose sync pulse is wrong, because the
+clocks may then be in another cycle of their hyperperiod. A sync error before
+or in the strobe cycle postpones the change to a boundary after the relock,
+and so does a strobe that the clocks did not take, which shows as a sync error
+in the next cycle. The pending register clears and RATIO_DONE is set only once
+``i_ratio_p`` and ``i_ratio_q`` show the new ratio, so a change is made in full
+or not at all.
 
 The stall of a change is measured on each fabric port of the changing die as a
 gap between two transfers, less one fabric period at the slower of the two
@@ -1683,7 +1691,8 @@ Errors
    * - replay limit exceeded
      - retrain
      - CNT_RETRAIN, CNT_REPLAY_LIMIT, ERR_STATUS.REPLAY_LIMIT
-   * - sync pulse at a wrong phase, or missing
+   * - sync pulse at a wrong phase, or missing, or a ratio strobe that the
+       clocks did not take
      - stop all transfers at once, relock on the next pulse, restart
      - CNT_SYNC_ERR, ERR_STATUS.SYNC
    * - invalid ratio, or a ratio write while one is pending

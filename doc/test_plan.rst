@@ -238,6 +238,10 @@ Clocks and ratio changes
      - ``top_sync_late_3_4``, ``top_sync_missing_7_8``, ``top_sync_late_1_2``,
        ``top_sync_late_1_4``, ``top_sync_late_8_31``, ``top_sync_missing_1_2``
      - ``c_sync_err``
+   * - Sync pulse in the strobe cycle of a ratio change, 3/4 to 7/8, and a
+       strobe that the clock generator misses, 3/4 to 2/3
+     - ``unit_rseq_xing``
+     - none, checked by the testbench
    * - Uncontended latency within 8 link cycles plus 2 fabric cycles
      - ``top_latency_1to1``, ``top_latency_7_8``, ``top_latency_1_4``,
        ``top_latency_31_32_8_31``, ``top_latency_d0``

@@ -720,8 +720,10 @@ module mh_xing_prop
       end
 
       // The schedule moves to another ratio only with the load strobe, and
-      // after a true lock it runs the ratio of the clocks
-      if (lnk_edge && lnk_rst_n && locked && next_ratio_r != now_ratio_r) begin
+      // after a true lock it runs the ratio of the clocks. A strobe held back
+      // by a sync error drops the lock instead, which a_act_ratio and
+      // a_sched_ratio then cover.
+      if (lnk_edge && lnk_rst_n && locked && !u_rseq.sync_bad && next_ratio_r != now_ratio_r) begin
         a_switch_with_load : assert (ratio_load && next_ratio_r == {ratio_p, ratio_q});
       end
       if (lnk_edge && lnk_rst_n && locked && true_lock_r) begin

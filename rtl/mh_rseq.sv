@@ -126,6 +126,8 @@ module mh_rseq
   logic drained_r;
 
   logic run_ratio_ok;
+  logic sync_wrong;
+  logic load_miss;
   logic sync_bad;
   logic load_cut;
   logic fab_stopped;
@@ -154,6 +156,8 @@ module mh_rseq
   logic tx_hold;
   logic stop_r;
   logic load_now;
+  logic load_retry;
+  logic rx_wr_held;
   logic switch_rise;
 
   // Fabric domain state
@@ -165,10 +169,14 @@ module mh_rseq
   logic [XING_IDX_BITS-1:0] fab_idx;
   logic [XING_IDX_BITS-1:0] fab_idx_r;
 
-  // Check the sync pulse against the schedule. A bad pulse only clears the
-  // next state, so the enables of this cycle still take effect.
+  // Check the sync pulse against the schedule, and the ratio that the clocks
+  // report in the first cycle after a strobe against the one strobed. Either
+  // mismatch is a sync error. A sync error only clears the next state, so the
+  // enables of this cycle still take effect.
   assign run_ratio_ok = ratio_in_range(i_run_p, i_run_q);
-  assign sync_bad = locked_r && (i_sync != now_r.bound);
+  assign sync_wrong = locked_r && (i_sync != now_r.bound);
+  assign load_miss = done_r && ((i_run_p != new_p_r) || (i_run_q != new_q_r));
+  assign sync_bad = sync_wrong || (locked_r && load_miss);
 
   // Take the echo as the fabric state only once it covers the last start of
   // a run from a stop. Such a start launched while the echo still shows an
@@ -383,7 +391,14 @@ module mh_rseq
     end
   end
 
-  assign load_now = next_r.load && !stop_r;
+  // Hold the strobe back in a cycle whose sync pulse is wrong, because the
+  // clocks may then be in another cycle of their hyperperiod. This makes a
+  // path from i_sync to the strobe within the cycle.
+  assign load_now = next_r.load && !stop_r && !sync_wrong;
+
+  // Retry a load that a sync error or a port close cut off before its strobe,
+  // or that the clocks did not take
+  assign load_retry = (sync_bad && (plan_r.load || next_r.load)) || load_cut || load_miss;
 
   // Take a switch request on its rising edge
   assign switch_rise = i_switch && !switch_seen_r && i_pend_valid && ratio_in_range(
@@ -404,8 +419,7 @@ module mh_rseq
       switch_seen_r <= i_switch;
       done_r        <= load_now;
 
-      // Retry a load that a sync error or a port close cut off before its strobe
-      if (switch_rise || (sync_bad && plan_r.load) || load_cut) begin
+      if (switch_rise || load_retry) begin
         switch_req_r <= 1'b1;
       end else if (switch_now && !sync_bad) begin
         switch_req_r <= 1'b0;
@@ -446,8 +460,12 @@ module mh_rseq
     end
   end
 
+  // Drop the receive write of a strobe cycle whose strobe is held back,
+  // because it was planned on the new schedule that the clocks will not run
+  assign rx_wr_held    = next_r.load && sync_wrong;
+
   // Link-side outputs
-  assign o_rx_wr_en    = plan_r.slot;
+  assign o_rx_wr_en    = plan_r.slot && !rx_wr_held;
   assign o_rx_wr_idx   = plan_r.idx;
   assign o_lnk_start   = plan_r.slot && plan_r.first;
   assign o_tx_rd_en    = (tx_on_edge && !now_r.prime) || (tx_late && !last_prime_r);
@@ -455,7 +473,7 @@ module mh_rseq
   assign o_ratio_load  = load_now;
   assign o_ratio_p     = new_p_r;
   assign o_ratio_q     = new_q_r;
-  assign o_switch_done = done_r;
+  assign o_switch_done = done_r && !load_miss;
   assign o_drained     = drained_r;
   assign o_locked      = locked_r;
   assign o_xing_run    = xing_run_r;
@@ -592,6 +610,10 @@ module mh_rseq
   a_load_before_bound :
   assert property (@(posedge i_lnk_clk) disable iff (!i_lnk_rst_n) o_ratio_load |-> next_r.bound);
 
+  // The strobe never falls in a cycle with a sync error
+  a_load_no_sync_err :
+  assert property (@(posedge i_lnk_clk) disable iff (!i_lnk_rst_n) o_ratio_load |-> !sync_bad);
+
   a_load_lock_checked :
   assert property (@(posedge i_lnk_clk) disable iff (!i_lnk_rst_n) o_ratio_load |-> lock_checked_r);
 
@@ -613,10 +635,15 @@ module mh_rseq
   end
 
   // The schedule moves to another ratio only with the load strobe, and the
-  // strobe carries the ratio the schedule moves to
+  // strobe carries the ratio the schedule moves to. A strobe held back by a
+  // sync error drops the lock, so the new schedule never runs.
   a_switch_with_load :
   assert property (@(posedge i_lnk_clk) disable iff (!i_lnk_rst_n)
-      (locked_r && next_ratio_r != now_ratio_r) |-> o_ratio_load);
+      (locked_r && !sync_bad && next_ratio_r != now_ratio_r) |-> o_ratio_load);
+
+  a_switch_held_unlock :
+  assert property (@(posedge i_lnk_clk) disable iff (!i_lnk_rst_n)
+      (locked_r && sync_bad && next_ratio_r != now_ratio_r) |=> !locked_r);
 
   a_load_ratio :
   assert property (@(posedge i_lnk_clk) disable iff (!i_lnk_rst_n)

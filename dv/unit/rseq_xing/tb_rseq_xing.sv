@@ -42,6 +42,12 @@ module tb_rseq_xing;
   int unsigned spurious_hp = 0;
   int unsigned spurious_k = 0;
   int unsigned missing_hp = 0;
+  bit pulse_at_strobe = 1'b0;
+  bit ignore_strobe = 1'b0;
+  int unsigned strobes_ignored = 0;
+  int unsigned missed_hp = 0;
+  bit strobe_next = 1'b0;
+  int unsigned strobe_pulses = 0;
   int unsigned hp_p[HISTORY];
   int unsigned hp_q[HISTORY];
   bit hp_slip[HISTORY];
@@ -363,12 +369,23 @@ module tb_rseq_xing;
           lnk_k   = k;
           lnk_hp  = hp_no;
           lnk_clk = 1'b1;
-          sync <= (k == 0 && missing_hp != hp_no) || (spurious_hp == hp_no && spurious_k == k);
+          sync <= (k == 0 && missing_hp != hp_no) || (spurious_hp == hp_no && spurious_k == k) ||
+              (pulse_at_strobe && strobe_next);
+          if (pulse_at_strobe && strobe_next) begin
+            pulse_at_strobe = 1'b0;
+            strobe_pulses++;
+          end
           #(link_half);
           lnk_clk = 1'b0;
           if (k == q - 1) begin
             load_seen = ratio_load;
           end
+
+          // The strobe falls only in a cycle whose sync level is the true one
+          if (lnk_ready && ratio_load && sync != (k == 0)) begin
+            fail($sformatf("ratio strobe in link cycle %0d of %0d with a wrong sync pulse", k, q));
+          end
+          strobe_next = u_rseq.plan_r.load;
           #(link_half);
         end
       end
@@ -384,8 +401,12 @@ module tb_rseq_xing;
       end
     join
 
-    // Follow the load strobe at this boundary
-    if (load_seen) begin
+    // Follow the load strobe at this boundary, unless told to miss one
+    if (load_seen && ignore_strobe) begin
+      ignore_strobe = 1'b0;
+      strobes_ignored++;
+      missed_hp = hp_no + 1;
+    end else if (load_seen) begin
       cur_p = int'(ratio_p);
       cur_q = int'(ratio_q);
     end
@@ -665,8 +686,8 @@ module tb_rseq_xing;
     if (lnk_ready && ratio_load && lnk_k != hp_q[slot] - 1) begin
       fail($sformatf("ratio load in link cycle %0d of %0d", lnk_k, hp_q[slot]));
     end
-    if (lnk_rst_n && !hp_slip[slot] && (int'(act_p) != hp_p[slot] || int'(act_q) != hp_q[slot]))
-        begin
+    if (lnk_rst_n && !hp_slip[slot] && lnk_hp != missed_hp &&
+        (int'(act_p) != hp_p[slot] || int'(act_q) != hp_q[slot])) begin
       fail($sformatf(
            "active ratio %0d/%0d while the clock runs %0d/%0d", act_p, act_q, hp_p[slot], hp_q[slot]
            ));
@@ -896,9 +917,10 @@ module tb_rseq_xing;
   assert property (@(negedge lnk_clk) disable iff (!lnk_ready)
       ratio_load |-> (lnk_k == hp_q[lnk_hp % HISTORY] - 1));
 
+  // RATIO_ACTIVE shows the strobed ratio until the sequencer has seen a missed strobe
   a_act_ratio :
   assert property (@(negedge lnk_clk) disable iff (!lnk_ready)
-      (lnk_rst_n && !hp_slip[lnk_hp % HISTORY]) |->
+      (lnk_rst_n && !hp_slip[lnk_hp % HISTORY] && lnk_hp != missed_hp) |->
       (int'(act_p) == hp_p[lnk_hp % HISTORY] && int'(act_q) == hp_q[lnk_hp % HISTORY]));
 
   a_sync_stop_link :
@@ -1290,6 +1312,133 @@ module tb_rseq_xing;
     $display("ratio change: running at %0d/%0d after the late lock", cur_p, cur_q);
   endtask
 
+
+  // Ratio change whose strobe cycle carries a sync pulse one cycle early. The strobe must
+  // be held back, the sequencer relocks, and the change is made only after the relock, so
+  // the clocks run the new ratio when the switch is reported done.
+  task automatic test_switch_sync_at_strobe();
+    int unsigned cycles;
+    int unsigned errs_before;
+    int unsigned dones;
+    $display("ratio change: 3/4 to 7/8 with a sync pulse in the strobe cycle");
+    restart_all(3, 4, 2 * 7 * 3);
+    wait_hp(4);
+    @(posedge lnk_clk);
+    pend_valid <= 1'b1;
+    pend_p <= RATIO_BITS'(7);
+    pend_q <= RATIO_BITS'(8);
+    hold <= 1'b1;
+    @(posedge lnk_clk);
+    wait_link_for(drained, 4 * Q_MAX, "drained", cycles);
+
+    // Raise a pulse in the cycle that the sequencer plans for its strobe
+    errs_before = sync_errs_seen;
+    checking = 1'b0;
+    tx_resync = 1'b1;
+    rx_resync = 1'b1;
+    strobe_pulses = 0;
+    pulse_at_strobe = 1'b1;
+    switch_req <= 1'b1;
+    wait_link_for(switch_done, 8 * Q_MAX, "switch done", cycles);
+    dones = 1;
+    if (strobe_pulses != 1) begin
+      fail("no sync pulse was raised in a strobe cycle");
+    end
+    if (cur_p != 7 || cur_q != 8) begin
+      fail($sformatf("switch reported done while the clock runs %0d/%0d", cur_p, cur_q));
+    end
+    switch_req <= 1'b0;
+    pend_valid <= 1'b0;
+    hold <= 1'b0;
+
+    // Expect no second done pulse, and the pulse counted as a sync error
+    repeat (4 * Q_MAX) begin
+      @(posedge lnk_clk);
+      if (switch_done) begin
+        dones++;
+      end
+    end
+    if (dones != 1) begin
+      fail($sformatf("%0d switch done pulses for one change", dones));
+    end
+    if (sync_errs_seen == errs_before) begin
+      fail("the pulse in the strobe cycle was not counted as a sync error");
+    end
+
+    // Check strictly again once the crossings run at the new ratio
+    wait_link_for(xing_run, 8 * Q_MAX, "restart after the change", cycles);
+    wait_hp(3);
+    repeat (2 * Q_MAX) @(posedge lnk_clk);
+    checking  = 1'b1;
+    rx_paused = 1'b0;
+    if (cur_p != 7 || cur_q != 8 || act_p != 7 || act_q != 8) begin
+      fail($sformatf("clock runs %0d/%0d and RATIO_ACTIVE shows %0d/%0d after a change to 7/8",
+                     cur_p, cur_q, act_p, act_q));
+    end
+    wait_hp(8);
+    $display("ratio change: running at %0d/%0d after the pulse in the strobe cycle", cur_p, cur_q);
+  endtask
+
+  // Ratio change whose strobe the clock generator misses. The sequencer must see the old
+  // ratio on i_run_p and i_run_q after the strobe, take it as a sync error, and make the
+  // change after the relock, so the clocks run the new ratio when the switch is reported done.
+  task automatic test_switch_strobe_missed();
+    int unsigned cycles;
+    int unsigned errs_before;
+    int unsigned dones;
+    $display("ratio change: 3/4 to 2/3 with the first strobe missed by the clock generator");
+    restart_all(3, 4, 12);
+    wait_hp(4);
+    @(posedge lnk_clk);
+    pend_valid <= 1'b1;
+    pend_p <= RATIO_BITS'(2);
+    pend_q <= RATIO_BITS'(3);
+    hold <= 1'b1;
+    @(posedge lnk_clk);
+    wait_link_for(drained, 4 * Q_MAX, "drained", cycles);
+    errs_before = sync_errs_seen;
+    checking = 1'b0;
+    tx_resync = 1'b1;
+    rx_resync = 1'b1;
+    strobes_ignored = 0;
+    ignore_strobe = 1'b1;
+    switch_req <= 1'b1;
+    wait_link_for(switch_done, 8 * Q_MAX, "switch done", cycles);
+    dones = 1;
+    if (strobes_ignored != 1) begin
+      fail("the clock generator missed no strobe");
+    end
+    if (cur_p != 2 || cur_q != 3) begin
+      fail($sformatf("switch reported done while the clock runs %0d/%0d", cur_p, cur_q));
+    end
+    switch_req <= 1'b0;
+    pend_valid <= 1'b0;
+    hold <= 1'b0;
+    repeat (4 * Q_MAX) begin
+      @(posedge lnk_clk);
+      if (switch_done) begin
+        dones++;
+      end
+    end
+    if (dones != 1) begin
+      fail($sformatf("%0d switch done pulses for one change", dones));
+    end
+    if (sync_errs_seen == errs_before) begin
+      fail("the missed strobe was not reported as a sync error");
+    end
+    wait_link_for(xing_run, 8 * Q_MAX, "restart after the change", cycles);
+    wait_hp(3);
+    repeat (2 * Q_MAX) @(posedge lnk_clk);
+    checking  = 1'b1;
+    rx_paused = 1'b0;
+    if (cur_p != 2 || cur_q != 3 || act_p != 2 || act_q != 3) begin
+      fail($sformatf("clock runs %0d/%0d and RATIO_ACTIVE shows %0d/%0d after a change to 2/3",
+                     cur_p, cur_q, act_p, act_q));
+    end
+    wait_hp(8);
+    $display("ratio change: running at %0d/%0d after the missed strobe", cur_p, cur_q);
+  endtask
+
   // Link reset request of one cycle at each offset after a switch request
   // at 1/1. Some offsets fall between the planned switch and its strobe,
   // where the sequencer must abort the switch and keep the running ratio.
@@ -1598,6 +1747,8 @@ module tb_rseq_xing;
       test_switch();
       test_switch_in_fabric_reset();
       test_switch_late_sync();
+      test_switch_sync_at_strobe();
+      test_switch_strobe_missed();
       test_switch_link_reset();
       test_link_reset(7, 8);
       test_link_reset(1, 4);
