@@ -1665,6 +1665,13 @@ L link cycles for an end-to-end latency of L link cycles without the PHY delay.
 A done bit rises up to 8 link cycles after its event, and the halves wrap at
 65,536 link cycles.
 
+The marker can wait in the receiving die's fabric-side buffer behind earlier
+messages while the port is not ready, and PROBE_RX includes that wait. The
+receiving die learns that the marker has been loaded into the port's output
+register through the transmit crossing. If that load falls while the
+crossings are stopped or in the priming lap of a restart, RX_DONE does not
+rise, and you must arm the probe again.
+
 
 Errors
 ------

@@ -313,6 +313,10 @@ Resets and registers
    * - Latency probe, marker message time-stamped end to end
      - ``unit_regs``, ``top_probe_1to1``, ``top_probe_7_8``, ``top_probe_8_31``
      - none, checked by the tests
+   * - Latency probe, marker queued behind a message held on a blocked port
+       for 0, 100 and 300 more link cycles
+     - ``top_probe_stall_0``, ``top_probe_stall_100``, ``top_probe_stall_300``
+     - none, checked by the tests
    * - APB write that meets a one-cycle link reset request 0 to 14 link
        cycles after it starts, at 1/1 and 7/8
      - ``top_apb_reset_1_1``, ``top_apb_reset_7_8``

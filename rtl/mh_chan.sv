@@ -177,6 +177,8 @@ module mh_chan
     o_tx_slot.null_drop_total = null_drop_nxt;
     o_tx_slot.valid           = tx_send;
     o_tx_slot.msg             = tx_msg;
+    o_tx_slot.out_load        = out_load;
+    o_tx_slot.out_class       = out_msg.data[0][CLASS_BITS-1:0];
   end
 
   // Receive handshakes

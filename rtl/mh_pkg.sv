@@ -120,10 +120,13 @@ package mh_pkg;
     logic nul;
   } mh_msg_t;
 
-  // Transmit crossing slot, fabric to link
+  // Transmit crossing slot, fabric to link. The output-register load and the class of the
+  // loaded message time the receive half of the latency probe.
   typedef struct packed {
     logic [LCRED_BITS-1:0] rxo_cred_total;
     logic [NDROP_BITS-1:0] null_drop_total;
+    logic out_load;
+    logic [CLASS_BITS-1:0] out_class;
     logic valid;
     mh_msg_t msg;
   } mh_tx_slot_t;

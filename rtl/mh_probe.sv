@@ -30,14 +30,11 @@ module mh_probe
     input logic                       i_body_ready,
     input mh_body_t                   i_body,
 
-    // Accepted receive word and receive crossing write
-    input logic                    i_rx_accept,
-    input mh_body_t                i_rx_body,
-    input logic                    i_rx_wr_en,
-    input logic     [CHANNELS-1:0] i_rxs_valid,
-    input mh_msg_t  [CHANNELS-1:0] i_rxs_msg,
+    // Accepted receive word
+    input logic     i_rx_accept,
+    input mh_body_t i_rx_body,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                    i_clean,
+    input logic     i_clean,
 
     // Results in units of 2**-FRAC_BITS link cycles
     output logic                            o_tx_done,
@@ -47,14 +44,14 @@ module mh_probe
 );
 
   // Event offsets from the cycle in which each tap is seen. The transmit read at link edge
-  // e pairs with a fabric edge in (e-2, e-1], so the acceptance is stamped e-1. The word
-  // register loads a taken body at the next edge. An accepted word has been on the PHY
-  // input since the edge before it was registered. A receive slot written at edge w is
-  // read by a fabric edge in [w+1, w+2), which is stamped w+1. The fractions below add
-  // the part of a link cycle that these whole-cycle stamps leave out.
+  // e pairs with a fabric edge in (e-2, e-1], so a fabric event that the transmit slot
+  // reports is stamped e-1. That covers the acceptance of the marker and, on the receiving
+  // die, its load into the port's output register, which may wait behind earlier messages
+  // for as long as the port is not ready. The word register loads a taken body at the next
+  // edge. An accepted word has been on the PHY input since the edge before it was
+  // registered. The fractions below place the fabric edges between the link edges.
   localparam logic [STAMP_BITS-1:0] DEPART_OFFSET = STAMP_BITS'(1);
   localparam logic [STAMP_BITS-1:0] WIRE_OFFSET = STAMP_BITS'(1);
-  localparam logic [STAMP_BITS-1:0] VALID_OFFSET = STAMP_BITS'(2);
   localparam int unsigned HALVES = 2;
   localparam int unsigned HALF_TX = 0;
   localparam int unsigned HALF_RX = 1;
@@ -89,7 +86,6 @@ module mh_probe
   logic departed_r;
   logic arrived_r;
   logic valid_r;
-  logic [1:0] rx_wait_r;
   logic [STAMP_BITS-1:0] accept_stamp_r;
   logic [STAMP_BITS-1:0] arrive_stamp_r;
   logic [STAMP_BITS-1:0] tx_cycles_r;
@@ -199,8 +195,8 @@ module mh_probe
                        (i_txs[channel_r].msg.data[0][CLASS_BITS-1:0] == class_r);
   assign depart_seen = body_take && tx_marker[channel_r];
   assign arrive_seen = i_rx_accept && rx_marker[channel_r];
-  assign valid_seen  = i_rx_wr_en && i_rxs_valid[channel_r] &&
-                       (i_rxs_msg[channel_r].data[0][CLASS_BITS-1:0] == class_r);
+  assign valid_seen  = i_txs_ok[channel_r] && i_txs[channel_r].out_load &&
+                       (i_txs[channel_r].out_class == class_r);
 
   // Take the first marker after arming on each side
   assign accept_take = !i_arm && !accepted_r && accept_seen;
@@ -216,7 +212,6 @@ module mh_probe
       departed_r <= 1'b0;
       arrived_r  <= 1'b0;
       valid_r    <= 1'b0;
-      rx_wait_r  <= '0;
     end else if (i_arm) begin
       channel_r  <= i_channel;
       class_r    <= i_class;
@@ -224,13 +219,11 @@ module mh_probe
       departed_r <= 1'b0;
       arrived_r  <= 1'b0;
       valid_r    <= 1'b0;
-      rx_wait_r  <= '0;
     end else begin
       accepted_r <= accepted_r || accept_take;
       departed_r <= departed_r || depart_take;
       arrived_r  <= arrived_r || arrive_take;
       valid_r    <= valid_r || valid_take;
-      rx_wait_r  <= {rx_wait_r[0], valid_take};
     end
   end
 
@@ -246,7 +239,7 @@ module mh_probe
       arrive_stamp_r <= now_r - WIRE_OFFSET;
     end
     if (valid_take) begin
-      rx_cycles_r <= now_r + VALID_OFFSET - arrive_stamp_r;
+      rx_cycles_r <= now_r - arrive_stamp_r - STAMP_BITS'(edge_dist != '0);
     end
   end
 
@@ -257,11 +250,11 @@ module mh_probe
   assign frac_num[HALF_TX]   = (edge_dist == '0) ? '0 : last_p_r - last_dist_r;
   assign frac_den[HALF_TX]   = last_p_r;
 
-  // Receive fraction, from the stamp to the fabric edge that reads the slot. That edge lies
-  // in the second cycle after the write, so the distance is taken once that cycle is current.
-  assign frac_start[HALF_RX] = rx_wait_r[1];
-  assign frac_num[HALF_RX]   = edge_dist;
-  assign frac_den[HALF_RX]   = i_act_p;
+  // Receive fraction, up to the loading fabric edge. Unless the stamped cycle opens on that
+  // edge, it lies inside the cycle before, q - a units of 1/p after that cycle's opening edge.
+  assign frac_start[HALF_RX] = valid_take;
+  assign frac_num[HALF_RX]   = (edge_dist == '0) ? '0 : last_dist_r;
+  assign frac_den[HALF_RX]   = last_p_r;
 
   // Divide each fraction to FRAC_BITS quotient bits, one per cycle, rounding down
   for (genvar half = 0; half < HALVES; half++) begin : g_frac

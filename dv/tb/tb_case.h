@@ -58,5 +58,6 @@ bool test_retrain(const CaseFile &cf, const BenchConfig &cfg, Bench &bench);
 bool test_held_words(const CaseFile &cf, const BenchConfig &cfg, Bench &bench);
 bool test_nak_timeout(const CaseFile &cf, const BenchConfig &cfg, Bench &bench);
 bool test_apb_reset(const CaseFile &cf, const BenchConfig &cfg, Bench &bench);
+bool test_probe_stall(const CaseFile &cf, const BenchConfig &cfg, Bench &bench);
 
 }  // namespace tb

@@ -919,7 +919,7 @@ int main(int argc, char **argv) {
       "stall_corrupt_rate", "stall_naks", "stall_hold",  "drop_length",    "pairs",
       "split_both",    "probe_senders", "retrain_cause", "retrain_die",   "retrain_after",
       "reset_accesses", "phy_hold",      "sweep",         "active_at_reset", "lead_min",
-      "lead_max"};
+      "lead_max",      "decoy_stall"};
   for (const auto &item : cf.items) {
     bool known = item.first.find('.') != std::string::npos;
     for (const char *key : kKeys) known = known || item.first == key;
@@ -1002,6 +1002,8 @@ int main(int argc, char **argv) {
     ok = tb::test_nak_timeout(cf, cfg, bench);
   } else if (test == "apb_reset") {
     ok = tb::test_apb_reset(cf, cfg, bench);
+  } else if (test == "probe_stall") {
+    ok = tb::test_probe_stall(cf, cfg, bench);
   } else {
     bench.fail("unknown test kind " + test);
   }

@@ -156,4 +156,100 @@ bool test_probe(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
   return bench.drain(2000);
 }
 
+// Park a decoy message in die B's message output register with the port blocked, send the
+// marker behind it, and release the port after decoy_stall link cycles more. The marker
+// becomes valid on the port only once the decoy leaves, which PROBE_RX must include.
+bool test_probe_stall(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
+  const int sender = 0;
+  const int receiver = 1;
+  const int ch = mh::kChMsg;
+  const int marker_class = 3;
+  const int decoy_class = 5;
+  uint64_t stall = uint64_t(cf.number("decoy_stall", 0));
+  (void)cfg;
+  if (!bring_up(bench) || !bench.run_cycles(50)) return false;
+
+  // Arm both dies and park the decoy
+  TxPort &port = bench.tx[sender][ch];
+  RxPort &sink = bench.rx[receiver][ch];
+  uint32_t ctrl = MH_PROBE_ARM_MASK | (uint32_t(ch) << MH_PROBE_CHANNEL_SHIFT) |
+                  (uint32_t(marker_class) << MH_PROBE_CLASS_SHIFT);
+  sink.cfg.blocked = true;
+  if (!write_reg(bench, sender, MH_REG_PROBE_CTRL, ctrl) ||
+      !write_reg(bench, receiver, MH_REG_PROBE_CTRL, ctrl)) {
+    return false;
+  }
+  port.cfg.len_min = 0;
+  port.cfg.len_max = 0;
+  port.cfg.rate = 1.0;
+  port.cfg.phase_period = 0;
+  port.cfg.force_class = decoy_class;
+  port.cfg.limit = port.count + 1;
+  port.cfg.enabled = true;
+  if (!bench.run_cycles(200)) return false;
+
+  // Queue the marker behind it, then release the port
+  printf("  marker queued behind the decoy, port released after %llu link cycles more\n",
+         (unsigned long long)stall);
+  port.cfg.force_class = marker_class;
+  port.cfg.limit = port.count + 1;
+  if (!bench.run_cycles(100 + stall)) return false;
+  port.cfg.enabled = false;
+  port.cfg.force_class = -1;
+  sink.cfg.blocked = false;
+  size_t before = bench.latencies.size();
+  if (!bench.run_until([&] { return sink.delivered >= 2; }, 2000, "decoy and marker")) {
+    return false;
+  }
+
+  // Find the marker's harness latency, the last sample on the blocked port
+  const LatencySample *seen = nullptr;
+  for (size_t i = before; i < bench.latencies.size(); i++) {
+    const LatencySample &l = bench.latencies[i];
+    if (l.die == receiver && l.channel == ch) seen = &l;
+  }
+  if (seen == nullptr) {
+    bench.fail("no latency sample for the marker");
+    return false;
+  }
+
+  // Wait for both done bits, which may lag their events by 8 link cycles
+  uint32_t tx_status = 0, rx_status = 0;
+  bool done = false;
+  for (int poll = 0; poll < 20 && !done; poll++) {
+    if (!read_reg(bench, sender, MH_REG_PROBE_STATUS, tx_status) ||
+        !read_reg(bench, receiver, MH_REG_PROBE_STATUS, rx_status)) {
+      return false;
+    }
+    done = (tx_status & MH_PROBE_TX_DONE_MASK) && (rx_status & MH_PROBE_RX_DONE_MASK);
+  }
+  if (!done) {
+    bench.fail("done bits never rose (PROBE_STATUS " + std::to_string(tx_status) +
+               " on the sender, " + std::to_string(rx_status) + " on the receiver)");
+    return false;
+  }
+
+  // Compare the sum of the halves with the harness latency
+  uint32_t half_tx = 0, half_rx = 0;
+  if (!read_reg(bench, sender, MH_REG_PROBE_TX, half_tx) ||
+      !read_reg(bench, receiver, MH_REG_PROBE_RX, half_rx)) {
+    return false;
+  }
+  half_tx &= MH_PROBE_TIME_MASK;
+  half_rx &= MH_PROBE_TIME_MASK;
+  Rat sum(int64_t(half_tx) + int64_t(half_rx), MH_PROBE_FRAC_PER_CYCLE);
+  Rat low = seen->latency - Rat(60, 992);
+  printf("  PROBE_TX %s + PROBE_RX %s = %s T, harness %s T\n",
+         Rat(half_tx, MH_PROBE_FRAC_PER_CYCLE).str().c_str(),
+         Rat(half_rx, MH_PROBE_FRAC_PER_CYCLE).str().c_str(), sum.str().c_str(),
+         seen->latency.str().c_str());
+  if (sum < low || seen->latency < sum) {
+    bench.fail("probe sum " + sum.str() + " T is outside [" + low.str() + ", " +
+               seen->latency.str() + "] for a marker that waited behind the decoy");
+    return false;
+  }
+  printf("  drain\n");
+  return bench.drain(2000);
+}
+
 }  // namespace tb

@@ -37,8 +37,8 @@ module tb_mh_probe;
     bit take_marker;
     bit rx_accept;
     bit rx_marker;
-    bit rx_write;
-    bit rx_write_marker;
+    bit load;
+    bit load_marker;
   } drive_t;
 
   ratio_t ratios[$];
@@ -77,9 +77,6 @@ module tb_mh_probe;
   mh_body_t [DIES-1:0] body;
   logic [DIES-1:0] rx_accept;
   mh_body_t [DIES-1:0] rx_body;
-  logic [DIES-1:0] rx_wr_en;
-  logic [DIES-1:0][CHANNELS-1:0] rxs_valid;
-  mh_msg_t [DIES-1:0][CHANNELS-1:0] rxs_msg;
   logic [DIES-1:0] tx_done;
   logic [DIES-1:0][TIME_BITS-1:0] tx_time;
   logic [DIES-1:0] rx_done;
@@ -106,9 +103,6 @@ module tb_mh_probe;
         .i_body      (body[die]),
         .i_rx_accept (rx_accept[die]),
         .i_rx_body   (rx_body[die]),
-        .i_rx_wr_en  (rx_wr_en[die]),
-        .i_rxs_valid (rxs_valid[die]),
-        .i_rxs_msg   (rxs_msg[die]),
         .i_clean     (1'b0),
         .o_tx_done   (tx_done[die]),
         .o_tx_time   (tx_time[die]),
@@ -234,17 +228,15 @@ module tb_mh_probe;
       body[die]       = make_body(now.take_marker, channel);
       rx_accept[die]  = now.rx_accept;
       rx_body[die]    = make_body(now.rx_marker, channel);
-      rx_wr_en[die]   = now.rx_write;
-      rxs_valid[die]  = '0;
-      rxs_msg[die]    = '0;
       if (now.accept) begin
         txs_ok[die][channel]    = 1'b1;
         txs[die][channel].valid = 1'b1;
         txs[die][channel].msg   = make_msg(now.accept_marker);
       end
-      if (now.rx_write) begin
-        rxs_valid[die][channel] = 1'b1;
-        rxs_msg[die][channel]   = make_msg(now.rx_write_marker);
+      if (now.load) begin
+        txs_ok[die][channel]        = 1'b1;
+        txs[die][channel].out_load  = 1'b1;
+        txs[die][channel].out_class = now.load_marker ? marker_class : marker_class + 1'b1;
       end
     end
   endtask
@@ -284,15 +276,17 @@ module tb_mh_probe;
         now.rx_marker = marker;
       end
       default: begin
-        now.rx_write        = 1'b1;
-        now.rx_write_marker = marker;
+        now.load        = 1'b1;
+        now.load_marker = marker;
       end
     endcase
     plan[die][cycle] = now;
   endtask
 
   // One marker from die A to die B. The read of the accepting edge, the flit hand-over,
-  // the arrival after D link cycles and the receive write follow the crossing pairing.
+  // the arrival after D link cycles, and the read of the edge that loads the marker into
+  // die B's port register follow the crossing pairing. One marker in 16 waits up to 300
+  // link cycles for a port that is not ready.
   task automatic run_one();
     int start;
     int index_a;
@@ -303,7 +297,8 @@ module tb_mh_probe;
     longint depart;
     longint take_cycle;
     longint arrive;
-    longint write_cycle;
+    longint load_cycle;
+    longint wait_cycles_b;
     int unsigned delay;
     longint expect_tx;
     longint expect_rx;
@@ -342,23 +337,25 @@ module tb_mh_probe;
     arrive = depart + longint'(delay);
     add_event(DIE_B, int'(arrive) + 1, "rx_accept", 1'b1);
 
-    // Receive write for a fabric edge at least two cycles after the check stage
-    index_b = edge_from(DIE_B, arrive + 4 + longint'($urandom_range(16)), 0);
+    // Load into the port register at a fabric edge at least two cycles after the check stage
+    wait_cycles_b = ($urandom_range(15) == 0) ? longint'($urandom_range(300)) :
+        longint'($urandom_range(16));
+    index_b = edge_from(DIE_B, arrive + 4 + wait_cycles_b, 0);
     if (index_b < 0) begin
       fail("no fabric edge left on die B");
       return;
     end
-    edge_b      = edges[DIE_B][index_b];
-    write_cycle = floor_div(edge_b.num, edge_b.den) - 2;
-    if (write_cycle > arrive + 2) add_event(DIE_B, int'(write_cycle) - 1, "rx_write", 1'b0);
-    add_event(DIE_B, int'(write_cycle), "rx_write", 1'b1);
-    add_event(DIE_B, int'(write_cycle) + 1, "rx_write", 1'b1);
-    if (edge_b.after_change || (int'(q_at[DIE_B][int'(write_cycle)]) != int'(edge_b.q)) ||
-        (int'(p_at[DIE_B][int'(write_cycle)]) != int'(edge_b.p))) begin
+    edge_b     = edges[DIE_B][index_b];
+    load_cycle = -floor_div(-edge_b.num, edge_b.den);
+    if (load_cycle > arrive + 3) add_event(DIE_B, int'(load_cycle) - 1, "load", 1'b0);
+    add_event(DIE_B, int'(load_cycle), "load", 1'b1);
+    add_event(DIE_B, int'(load_cycle) + 1, "load", 1'b1);
+    if (edge_b.after_change || (int'(q_at[DIE_B][int'(load_cycle)]) != int'(edge_b.q)) ||
+        (int'(p_at[DIE_B][int'(load_cycle)]) != int'(edge_b.p))) begin
       changed_rx++;
     end
 
-    wait_until(int'(write_cycle) + DONE_WAIT);
+    wait_until(int'(load_cycle) + DONE_WAIT);
     if (!tx_done[DIE_A] || !rx_done[DIE_B]) begin
       fail($sformatf("probe not done, tx %0b rx %0b", tx_done[DIE_A], rx_done[DIE_B]));
       return;
@@ -443,7 +440,7 @@ module tb_mh_probe;
 
     $display("phase: markers from die A to die B");
     cursor = '{default: 0};
-    while (cyc + 200 < CYCLES && errors < 20) begin
+    while (cyc + 600 < CYCLES && errors < 20) begin
       run_one();
       if (tests % 4000 == 0 && tests != 0) $display("  %0d markers, %0d errors", tests, errors);
     end

@@ -117,7 +117,7 @@ assertions on, including the block invariants at the end of `mh_d2d`
 (remote and local credits never exceed the buffers they protect, and every
 crossing read finds the slot written for its index).
 
-`make test` runs 6 unit tests and 103 top-level cases. They cover traffic at
+`make test` runs 6 unit tests and 108 top-level cases. They cover traffic at
 fractional ratio pairs, corruption and replay, NAK and timeout meeting in one
 cycle, sequence wrap, PHY delays from 0 to 32, bring-up with skew, corrupted
 INITs and words held across a link drop, retrain causes, ratio changes with
