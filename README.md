@@ -275,4 +275,5 @@ minutes of compiling.
 | Crossing cover task at 1/4 | `mh_xing/r1_4_cover` does not reach `c_sync_restart` and `c_fab_reset_read` within depth 60 (nor 100), and is listed in `formal/known_issues`. The 1/1, 3/4 and 7/8 cover tasks reach both. |
 | `make formal` time | The crossing proof takes about 11 minutes at four jobs, most of it in the race task at 1/2 and 1/1 (depth 40). |
 | Bring-up assumptions | The quiet window assumes in-order delivery, a PHY delay of at most 32 link cycles, and held words delivered within that delay after link-up (the specification, section Bring-up). Each bring-up takes 128 link cycles longer. |
+| Sync to strobe path | The ratio strobe is held back in a link cycle whose sync pulse is wrong, which makes a combinational path from `i_lnk_sync` to `o_ratio_load` and to the receive crossings' write enable. `make synth` has not been run since, so no timing figure covers that path. |
 | Soak | The soak driver steers clear of three bench limits (back-to-back NAK replays during a ratio change at high corruption rates, split-message resets at most ratio pairs, and `reset_full` link resets of one to three cycles), which are therefore not soaked. |
