@@ -368,6 +368,10 @@ Clocks and ratio changes
      - ``top_sync_late_3_4``, ``top_sync_missing_7_8``, ``top_sync_late_1_2``,
        ``top_sync_late_1_4``, ``top_sync_late_8_31``, ``top_sync_missing_1_2``
      - ``c_sync_err``
+   * - Sync pulse in the strobe cycle of a ratio change, 3/4 to 7/8, and a
+       strobe that the clock generator misses, 3/4 to 2/3
+     - ``unit_rseq_xing``
+     - none, checked by the testbench
    * - Uncontended latency within 8 link cycles plus 2 fabric cycles
      - ``top_latency_1to1``, ``top_latency_7_8``, ``top_latency_1_4``,
        ``top_latency_31_32_8_31``, ``top_latency_d0``, ``top_latency_d32``
@@ -479,6 +483,14 @@ Resets and registers
        the write, with RETRAIN and ARM as one-cycle pulses
      - ``unit_regs``
      - none, checked by the test
+   * - Latency probe, marker queued behind a message held on a blocked port
+       for 0, 100 and 300 more link cycles
+     - ``top_probe_stall_0``, ``top_probe_stall_100``, ``top_probe_stall_300``
+     - none, checked by the tests
+   * - APB write that meets a one-cycle link reset request 0 to 14 link
+       cycles after it starts, at 1/1 and 7/8
+     - ``top_apb_reset_1_1``, ``top_apb_reset_7_8``
+     - none, checked by the tests
 
 The ``top_reset_full_*`` tests stall every consumer until both dies have
 spent their remote credits, and check from the model that the reset die holds

@@ -998,7 +998,7 @@ int main(int argc, char **argv) {
       "split_both",    "probe_senders", "retrain_cause", "retrain_die",   "retrain_after",
       "reset_accesses", "phy_hold",      "sweep",         "active_at_reset", "ll_enable_a",
       "ll_enable_b",   "min_lowlat",    "min_behind",    "target_die",      "clear_after",
-      "delays",        "check_replay_timer"};
+      "delays",        "check_replay_timer", "lead_min",  "lead_max",        "decoy_stall"};
   for (const auto &item : cf.items) {
     bool known = item.first.find('.') != std::string::npos;
     for (const char *key : kKeys) known = known || item.first == key;
@@ -1093,6 +1093,10 @@ int main(int argc, char **argv) {
     ok = tb::test_fabric_reset_ratio(cf, cfg, bench);
   } else if (test == "sync_link_reset") {
     ok = tb::test_sync_link_reset(cf, cfg, bench);
+  } else if (test == "apb_reset") {
+    ok = tb::test_apb_reset(cf, cfg, bench);
+  } else if (test == "probe_stall") {
+    ok = tb::test_probe_stall(cf, cfg, bench);
   } else {
     bench.fail("unknown test kind " + test);
   }

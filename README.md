@@ -291,3 +291,4 @@ minutes of compiling.
 | Crossing cover points at 1/4 | At p = 1 and q > 1 a transmit read never shares a clock event with a receive read, and the last transmit read after a fabric reset comes at the first link edge after it. `mh_xing/r1_4_cover` therefore covers `c_sync_restart_apart` and `c_fab_reset_last_read` in place of `c_sync_restart` and `c_fab_reset_read`, which the 1/1, 3/4 and 7/8 cover tasks reach (`make formal`). |
 | `make formal` time | The crossing proof takes about 11 minutes at four jobs, most of it in the race task at 1/2 and 1/1 (depth 40). |
 | Bring-up assumptions | The quiet window assumes in-order delivery, a PHY delay of at most 32 link cycles, and held words delivered within that delay after link-up (the specification, section Bring-up). Each bring-up takes 128 link cycles longer. |
+| Sync to strobe path | The ratio strobe is held back in a link cycle whose sync pulse is wrong, which makes a combinational path from `i_lnk_sync` to `o_ratio_load` and to the receive crossings' write enable. `make synth` has not been run since, so no timing figure covers that path. |
