@@ -220,8 +220,9 @@ Link protocol
        by a NAK with no timeout
      - ``unit_retry_idle_nak``
      - none, checked by the test
-   * - Replay timer restarted by every replay start, ack advance and first outstanding flit
-     - ``top_replay_timer_7_8`` (known issue)
+   * - Replay timer held through every replay and restarted at its end, at an
+       ack advance and at the first outstanding flit
+     - ``top_replay_timer_7_8``
      - none, checked by the testbench
    * - 63 flits outstanding, window full
      - ``unit_retry``

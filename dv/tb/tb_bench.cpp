@@ -551,6 +551,15 @@ void Bench::phy_capture(int d) {
     replay_runs[d].push_back(ReplayRun{link_edge_, nak_since_run_[d] > 0});
     nak_since_run_[d] = 0;
     check_replay_timer(d);
+    replay_open_[d] = true;
+  }
+
+  // Hold the replay timer at zero until the replay has sent its last word
+  if (replay_open_[d] && fresh) {
+    timer_restart_[d] = replay_last_[d] + 1;
+    replay_open_[d] = false;
+  } else if (replay_open_[d]) {
+    replay_last_[d] = link_edge_;
   }
   if (new_flit && f.seq == (acked_view_[d] + 1) % mh::kSeqMod) timer_restart_[d] = link_edge_;
   follow_recoveries(d, f, w.corrupt, fresh);
@@ -559,7 +568,7 @@ void Bench::phy_capture(int d) {
 }
 
 // Expect a replay that no NAK started to come REPLAY_TIMEOUT link cycles after the replay
-// timer last restarted, at a replay start, an ack that advanced or a flit sent with none
+// timer last restarted, at the end of a replay, an ack that advanced or a flit sent with none
 // outstanding. The margin covers the pipeline between the wire and the timer.
 void Bench::check_replay_timer(int d) {
   const int64_t margin = 8;

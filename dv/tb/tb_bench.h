@@ -355,6 +355,8 @@ class Bench {
   uint64_t nak_since_run_[kDies] = {0, 0};
   int acked_view_[kDies] = {mh::kSeqMod - 1, mh::kSeqMod - 1};
   uint64_t timer_restart_[kDies] = {0, 0};
+  bool replay_open_[kDies] = {false, false};
+  uint64_t replay_last_[kDies] = {0, 0};
   uint64_t phy_en_cycles_ = 0;
   uint64_t words_sent_[kDies] = {0, 0};
   bool ratio_load_pre_[kDies] = {false, false};

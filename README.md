@@ -287,7 +287,6 @@ minutes of compiling.
 | Two-die netlist test | `make gate`'s two-die testbench passed on the netlist of revision b921e63 and has not been run on the present one. |
 | Recovery stalls | A flit whose NAK is corrupted too waits for the replay timeout, which stalled the ports of die B for up to 280 link cycles in `top_ratio_change_replay_s2050` (`make test`). No figure of the specification bounds such a stall. The ratio-change tests report it apart from the change's own stall, as the Ratio change section of the specification describes. |
 | Ratio-change stall rules | The specification sets only recoveries that the replay timeout ends apart from a change's stall, and counts a gap that began before the apply from its beginning. The testbench also sets NAK replays apart, and counts a gap that a recovery held before the apply from the apply, because no change causes or shortens either (the test plan, section Clocks and ratio changes). |
-| Replay timer | A replay that no NAK started came about REPLAY_TIMEOUT link cycles after the last flit of the previous replay, not after its start as the specification, section Replay, gives, so it was late by the length of that replay. In `top_replay_timer_7_8` (`make test`, a listed known issue) the next replay started 280 link cycles after the previous one, with REPLAY_TIMEOUT at 256. |
 | Crossing cover points at 1/4 | At p = 1 and q > 1 a transmit read never shares a clock event with a receive read, and the last transmit read after a fabric reset comes at the first link edge after it. `mh_xing/r1_4_cover` therefore covers `c_sync_restart_apart` and `c_fab_reset_last_read` in place of `c_sync_restart` and `c_fab_reset_read`, which the 1/1, 3/4 and 7/8 cover tasks reach (`make formal`). |
 | `make formal` time | The crossing proof takes about 11 minutes at four jobs, most of it in the race task at 1/2 and 1/1 (depth 40). |
 | Bring-up assumptions | The quiet window assumes in-order delivery, a PHY delay of at most 32 link cycles, and held words delivered within that delay after link-up (the specification, section Bring-up). Each bring-up takes 128 link cycles longer. |
