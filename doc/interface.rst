@@ -465,6 +465,11 @@ The clock generator follows this contract:
 - The generator keeps its ratio through a link-domain reset. The sequencer
   adopts ``i_ratio_p`` and ``i_ratio_q`` when the reset ends.
 
+Outside a ratio change, ``o_ratio_p`` and ``o_ratio_q`` show the ratio that
+the generator runs, taken from ``i_ratio_p`` and ``i_ratio_q`` when the link
+logic leaves reset and from the pending register at each change. They are zero
+while the link logic is in reset (see Resets).
+
 Transfer schedule
 ~~~~~~~~~~~~~~~~~
 

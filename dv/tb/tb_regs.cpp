@@ -7,8 +7,10 @@
 #include <utility>
 #include <vector>
 
-#include "Vmh_d2d___024root.h"
 #include "mh_d2d_regs.h"
+#ifndef MH_GATE_NETLIST
+#include "Vmh_d2d___024root.h"
+#endif
 #include "tb_case.h"
 
 namespace tb {
@@ -54,7 +56,13 @@ bool nothing_lost(Bench &bench) {
 // Acknowledge toggle of the link-domain register file, which flips at the edge that
 // performs an access
 bool ack_toggle(const Bench &bench, int die) {
+#ifdef MH_GATE_NETLIST
+  (void)bench;
+  (void)die;
+  return false;
+#else
   return bench.dut(die).rootp->mh_d2d__DOT__u_regs__DOT__u_file__DOT__ack_toggle_r;
+#endif
 }
 
 }  // namespace
@@ -456,6 +464,11 @@ bool test_apb_reset(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
   int last = int(cf.number("lead_max", first));
   int failed_accesses = 0;
   (void)cfg;
+#ifdef MH_GATE_NETLIST
+  // The netlist keeps no register names, so the toggle that this test reads is gone
+  bench.fail("apb_reset needs the register file's acknowledge toggle, which the netlist lacks");
+  return false;
+#endif
   if (!bring_up(bench)) return false;
 
   for (int lead = first; lead <= last; lead++) {

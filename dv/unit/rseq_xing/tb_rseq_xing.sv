@@ -679,9 +679,28 @@ module tb_rseq_xing;
     end
   end
 
-  // Link side: load strobe, active ratio and latency figures
+  // Follow the ratio change that the sequencer has been asked for
+  logic change_open = 1'b0;
+  always @(posedge lnk_clk) begin
+    if (!lnk_int_rst_n) begin
+      change_open <= 1'b0;
+    end else if (switch_req) begin
+      change_open <= 1'b1;
+    end else if (switch_done) begin
+      change_open <= 1'b0;
+    end
+  end
+
+  // Link side: load strobe, requested and active ratio, latency figures
   always @(negedge lnk_clk) begin : link_status
     int unsigned slot;
+    if (checking && lnk_rst_n && lnk_int_rst_n && !change_open && !switch_req &&
+        (int'(ratio_p) != cur_p || int'(ratio_q) != cur_q)) begin
+      fail($sformatf(
+           "requested ratio %0d/%0d outside a change while the clock runs %0d/%0d",
+           ratio_p, ratio_q, cur_p, cur_q
+           ));
+    end
     slot = lnk_hp % HISTORY;
     if (lnk_ready && ratio_load && lnk_k != hp_q[slot] - 1) begin
       fail($sformatf("ratio load in link cycle %0d of %0d", lnk_k, hp_q[slot]));
