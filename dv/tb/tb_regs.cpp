@@ -111,6 +111,12 @@ bool apply_ratio(Bench &bench, int die, int p, int q) {
 }
 
 bool check_counters(Bench &bench, bool error_free) {
+  // Stop corrupting and let the last replays finish, so that the reads see the wire's counts
+  if (!error_free) {
+    bench.set_corrupt_rate(0.0);
+    if (!bench.run_cycles(1000)) return false;
+  }
+
   for (int d = 0; d < kDies; d++) {
     // Compare dropped null transfers with the model
     uint32_t value = 0;
@@ -124,8 +130,45 @@ bool check_counters(Bench &bench, bool error_free) {
       return false;
     }
 
+    // Compare the error and NAK counters with the wire when words were corrupted. A link reset
+    // of the die clears its counters, and a NAK reaching a die that is not active is ignored.
+    if (!error_free) {
+      if (bench.wire[d]->fresh_allowed != 0) continue;
+      bool steady = true;
+      for (int e = 0; e < kDies; e++) {
+        steady = steady && bench.link_en_falls[e] == 0 && bench.init_restarts[e] == 0;
+      }
+      uint32_t crc = 0, nak_sent = 0, nak_rcvd = 0, replays = 0, timeouts = 0, errors = 0;
+      if (!read_reg(bench, d, MH_REG_CNT_CRC_ERR, crc) ||
+          !read_reg(bench, d, MH_REG_CNT_NAK_SENT, nak_sent) ||
+          !read_reg(bench, d, MH_REG_CNT_NAK_RCVD, nak_rcvd) ||
+          !read_reg(bench, d, MH_REG_CNT_REPLAY, replays) ||
+          !read_reg(bench, d, MH_REG_CNT_TIMEOUT, timeouts) ||
+          !read_reg(bench, d, MH_REG_ERR_STATUS, errors)) {
+        return false;
+      }
+      printf("  %s CRC errors %u (wire %llu), NAKs sent %u (wire %llu), NAKs received %u "
+             "(wire %llu), replays %u, timeouts %u\n",
+             die_name(d).c_str(), crc, (unsigned long long)bench.crc_bad_received[d], nak_sent,
+             (unsigned long long)bench.wire[d]->naks, nak_rcvd,
+             (unsigned long long)bench.nak_received[d], replays, timeouts);
+      if (!expect_field(bench, d, "CNT_CRC_ERR", crc, uint32_t(bench.crc_bad_received[d])) ||
+          !expect_field(bench, d, "CNT_NAK_SENT", nak_sent, uint32_t(bench.wire[d]->naks)) ||
+          !expect_field(bench, d, "ERR_STATUS.CRC", (errors & MH_ERR_CRC_MASK) != 0, crc != 0)) {
+        return false;
+      }
+      if (steady &&
+          !expect_field(bench, d, "CNT_NAK_RCVD", nak_rcvd, uint32_t(bench.nak_received[d]))) {
+        return false;
+      }
+      if (timeouts > replays) {
+        bench.fail(die_name(d) + " counted more replay timeouts than replays");
+        return false;
+      }
+      continue;
+    }
+
     // Expect no error on a clean link
-    if (!error_free) continue;
     const struct {
       uint32_t addr;
       const char *name;
