@@ -524,10 +524,11 @@ bool test_sync(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
   // Expect the error counted on this die only, and the crossings locked and running
   uint32_t count = 0, status = 0, errors = 0;
   if (!read_counter(bench, die, MH_REG_CNT_SYNC_ERR, "sync errors", count)) return false;
-  uint32_t most = fault == kSyncLate ? 2 : 1;
-  if (count < 1 || count > most) {
+  // A late pulse is a missing pulse and a pulse at a wrong phase, unless every cycle is a boundary
+  uint32_t expected = fault == kSyncLate && q > 1 ? 2 : 1;
+  if (count != expected) {
     bench.fail(die_text(die) + " counted " + std::to_string(count) + " sync errors for one " +
-               kind + " pulse, expected 1 to " + std::to_string(most));
+               kind + " pulse, expected " + std::to_string(expected));
     return false;
   }
   if (!read_reg(bench, die, MH_REG_ERR_STATUS, errors) ||
