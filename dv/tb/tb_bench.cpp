@@ -518,6 +518,11 @@ void Bench::phy_capture(int d) {
 // Open a recovery at a corrupted word, and close one once the receiver's ack covers its flit
 void Bench::follow_recoveries(int d, const mh::Flit &f, bool corrupt) {
   auto distance = [](int from, int to) { return (to - from + mh::kSeqMod) % mh::kSeqMod; };
+
+  // Remember a lost NUL, which may lead the replay that the next word starts
+  bool lead_lost = lead_nul_lost_[d] && lead_nul_seq_[d] == f.seq && f.sequenced();
+  lead_nul_lost_[d] = f.nul() && corrupt;
+  lead_nul_seq_[d] = f.seq;
   if (f.init()) return;
 
   // Note the receiver's NAKs, and the acks that end a recovery
@@ -539,9 +544,11 @@ void Bench::follow_recoveries(int d, const mh::Flit &f, bool corrupt) {
   bool outstanding = ahead >= 1 && ahead <= distance(r.base_ack, wire[d]->next_seq());
   r.seq = outstanding ? f.seq : (r.base_ack + 1) % mh::kSeqMod;
 
-  // A lost replay of the flit that the receiver's last NAK asked for gets no second NAK
+  // A lost replay of the flit that the receiver's last NAK asked for gets no second NAK only
+  // when the NUL leading that replay was lost too, because a good one at exp ends the episode
   int nak_ack = last_nak_ack_[1 - d];
-  r.nak_spent = nak_ack >= 0 && r.base_ack == nak_ack && r.seq == (nak_ack + 1) % mh::kSeqMod;
+  r.nak_spent = nak_ack >= 0 && r.base_ack == nak_ack && r.seq == (nak_ack + 1) % mh::kSeqMod &&
+                f.seq == r.seq && lead_lost;
   recoveries.push_back(r);
 }
 

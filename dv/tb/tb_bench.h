@@ -332,6 +332,8 @@ class Bench {
   bool last_word_init_[kDies] = {true, true};
   uint64_t last_aimed_ = 0;
   int last_nak_ack_[kDies] = {-1, -1};
+  bool lead_nul_lost_[kDies] = {false, false};
+  int lead_nul_seq_[kDies] = {-1, -1};
   uint64_t phy_en_cycles_ = 0;
   uint64_t words_sent_[kDies] = {0, 0};
   bool ratio_load_pre_[kDies] = {false, false};
