@@ -16,8 +16,10 @@ std::string marker_name(int sender, int ch, int repeat) {
          kChannelName[ch] + " marker " + std::to_string(repeat + 1);
 }
 
-// Send exactly one message of a given class and wait for its delivery
-bool send_one(Bench &bench, int sender, int ch, int message_class, size_t &sample) {
+// Send exactly one message of a given class and wait for its delivery, noting the link edge
+// that put its first beat on the wire
+bool send_one(Bench &bench, int sender, int ch, int message_class, size_t &sample,
+              uint64_t &first_beat_edge) {
   TxPort &port = bench.tx[sender][ch];
   port.cfg.enabled = true;
   port.cfg.rate = 1.0;
@@ -25,8 +27,15 @@ bool send_one(Bench &bench, int sender, int ch, int message_class, size_t &sampl
   port.cfg.force_class = message_class;
   port.cfg.limit = port.count + 1;
   uint64_t before = bench.rx[1 - sender][ch].delivered;
+  uint64_t beats = bench.wire[sender]->channel_beats[ch];
   size_t samples = bench.latencies.size();
-  auto arrived = [&] { return bench.rx[1 - sender][ch].delivered > before; };
+  first_beat_edge = 0;
+  auto arrived = [&] {
+    if (first_beat_edge == 0 && bench.wire[sender]->channel_beats[ch] > beats) {
+      first_beat_edge = bench.link_cycle();
+    }
+    return bench.rx[1 - sender][ch].delivered > before;
+  };
   bool ok = bench.run_until(arrived, 4000, "a probe message to arrive");
   port.cfg.enabled = false;
   port.cfg.force_class = -1;
@@ -37,6 +46,11 @@ bool send_one(Bench &bench, int sender, int ch, int message_class, size_t &sampl
   }
   sample = samples;
   return true;
+}
+
+// Round a time down to the probe's 1/32 link cycle
+uint32_t probe_units(const Rat &time) {
+  return uint32_t(time.num * int64_t(MH_PROBE_FRAC_PER_CYCLE) / time.den);
 }
 
 bool read_status(Bench &bench, int die, uint32_t &status) {
@@ -86,7 +100,9 @@ bool test_probe(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
 
         // Send a message of another class and expect no done bit
         size_t sample = 0;
-        if (!send_one(bench, sender, ch, other_class, sample) || !bench.run_cycles(gap)) {
+        uint64_t first_beat_edge = 0;
+        if (!send_one(bench, sender, ch, other_class, sample, first_beat_edge) ||
+            !bench.run_cycles(gap)) {
           return false;
         }
         if (!read_status(bench, sender, tx_status) || !read_status(bench, receiver, rx_status)) {
@@ -100,7 +116,7 @@ bool test_probe(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
         }
 
         // Send the marker
-        if (!send_one(bench, sender, ch, marker_class, sample)) return false;
+        if (!send_one(bench, sender, ch, marker_class, sample, first_beat_edge)) return false;
         const LatencySample &seen = bench.latencies[sample];
 
         // Wait for both done bits, which may lag their events by 8 link cycles
@@ -137,6 +153,19 @@ bool test_probe(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
                      ": probe sum " + sum.str() + " T is outside [" + low.str() + ", " +
                      seen.latency.str() + "] for a harness latency of " + seen.latency.str() +
                      " T");
+          return false;
+        }
+
+        // Expect each half from the link edge that sent the first beat, and the PHY delay later
+        Rat sent_edge = Rat(int64_t(first_beat_edge));
+        Rat arrived_edge = Rat(int64_t(first_beat_edge) + cfg.delay);
+        uint32_t want_tx = probe_units(sent_edge - seen.accept);
+        uint32_t want_rx = probe_units(seen.visible - arrived_edge);
+        if (first_beat_edge == 0 || half_tx != want_tx || half_rx != want_rx) {
+          bench.fail(what + ": PROBE_TX " + std::to_string(half_tx) + " and PROBE_RX " +
+                     std::to_string(half_rx) + ", expected " + std::to_string(want_tx) + " and " +
+                     std::to_string(want_rx) + " in 1/32 link cycle for a first beat sent at link "
+                     "edge " + std::to_string(first_beat_edge));
           return false;
         }
         if (worst_low < seen.latency - sum) worst_low = seen.latency - sum;
