@@ -857,11 +857,13 @@ bool test_retrain(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
     uint32_t state = (status & MH_STATUS_LINK_STATE_MASK) >> MH_STATUS_LINK_STATE_SHIFT;
     if (!expect_value(bench, d, "STATUS.LINK_STATE", state, MH_LINK_ACTIVE)) return false;
   }
-  uint32_t retrains = 0;
-  if (!read_counter(bench, die, MH_REG_CNT_RETRAIN, "retrains", retrains)) return false;
-  if (retrains == 0) {
-    bench.fail(die_text(die) + " counted no retrain");
-    return false;
+  // Expect one retrain on each die, the far one retraining on the link drop or the INIT restart
+  for (int d = 0; d < kDies; d++) {
+    uint32_t retrains = 0;
+    if (!read_counter(bench, d, MH_REG_CNT_RETRAIN, "retrains", retrains) ||
+        !expect_value(bench, d, "retrain counter", retrains, 1)) {
+      return false;
+    }
   }
 
   // Expect an INIT restart of both dies without a link-enable drop, and none once they are back
