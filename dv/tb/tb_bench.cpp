@@ -348,19 +348,17 @@ void Bench::post_link() {
     t.i_phy_link_up = up;
   }
 
-  // Raise sync for link cycle 0, unless a fault moves it one cycle later or drops it
+  // Raise sync for link cycle 0, unless a fault moves it sync_delay cycles later or drops it
   for (int d = 0; d < kDies; d++) {
     bool pulse = boundary_pre_[d];
-    if (sync_late_[d]) {
-      pulse = true;
-      sync_late_[d] = false;
-    }
+    if (sync_late_[d] > 0 && --sync_late_[d] == 0) pulse = true;
     if (boundary_pre_[d] && sync_fault_[d] != kSyncNone && !in_reset_[d]) {
       pulse = false;
-      sync_late_[d] = sync_fault_[d] == kSyncLate;
+      sync_late_[d] = sync_fault_[d] == kSyncLate ? sync_delay[d] : 0;
       sync_fault_at_[d] = link_edge_;
       printf("  die %s sync pulse %s at link cycle %llu\n", kDieName[d],
-             sync_late_[d] ? "one cycle late" : "missing", (unsigned long long)link_edge_);
+             sync_late_[d] ? (std::to_string(sync_late_[d]) + " link cycles late").c_str() : "missing",
+             (unsigned long long)link_edge_);
       sync_fault_[d] = kSyncNone;
     }
     dut_[d]->i_lnk_sync = pulse;

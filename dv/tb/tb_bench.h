@@ -226,6 +226,7 @@ class Bench {
   void sync_fault(int die, SyncFault fault) { sync_fault_[die] = fault; }
   bool sync_fault_pending(int die) const { return sync_fault_[die] != kSyncNone; }
   uint64_t sync_fault_cycle(int die) const { return sync_fault_at_[die]; }
+  int sync_delay[kDies] = {1, 1};
   void offer_after_reset(int die, Domain domain);
   PortOffer offers[kDies];
   uint64_t held_offers[kDies] = {0, 0};
@@ -352,7 +353,7 @@ class Bench {
   bool await_sync_[kDies] = {true, true};
   SyncFault sync_fault_[kDies] = {kSyncNone, kSyncNone};
   uint64_t sync_fault_at_[kDies] = {0, 0};
-  bool sync_late_[kDies] = {false, false};
+  int sync_late_[kDies] = {0, 0};
   std::vector<std::string> violations_;
 };
 

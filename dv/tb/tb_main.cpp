@@ -920,7 +920,7 @@ int main(int argc, char **argv) {
       "split_both",    "probe_senders", "retrain_cause", "retrain_die",   "retrain_after",
       "reset_accesses", "phy_hold",      "sweep",         "active_at_reset", "ll_enable_a",
       "ll_enable_b",   "min_lowlat",    "min_behind",    "target_die",      "clear_after",
-      "delays"};
+      "delays",        "sync_delay"};
   for (const auto &item : cf.items) {
     bool known = item.first.find('.') != std::string::npos;
     for (const char *key : kKeys) known = known || item.first == key;
@@ -1014,6 +1014,8 @@ int main(int argc, char **argv) {
     ok = tb::test_fabric_reset_ratio(cf, cfg, bench);
   } else if (test == "sync_link_reset") {
     ok = tb::test_sync_link_reset(cf, cfg, bench);
+  } else if (test == "sync_after_reset") {
+    ok = tb::test_sync_after_reset(cf, cfg, bench);
   } else {
     bench.fail("unknown test kind " + test);
   }

@@ -376,6 +376,58 @@ bool test_sync_link_reset(const CaseFile &cf, const BenchConfig &cfg, Bench &ben
   return nothing_lost(bench);
 }
 
+// Reset the link domain of an idle die and give it its first sync pulse after the reset in a
+// wrong link cycle. The die locks at that phase, finds the error at the next pulse and locks again.
+bool test_sync_after_reset(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
+  (void)cfg;
+  int die = cf.get("target_die", "a") == "b" ? 1 : 0;
+  int delay = int(cf.number("sync_delay", 1));
+  if (delay < 1 || delay >= bench.fabric[die].q) {
+    bench.fail("sync_delay must lie inside the hyperperiod of " + std::to_string(bench.fabric[die].q));
+    return false;
+  }
+  if (!bring_up(bench)) return false;
+
+  // Reset, and move the first pulse after the release
+  bench.sync_delay[die] = delay;
+  bench.reset(die, kLink, 40);
+  bench.sync_fault(die, kSyncLate);
+  auto held = [&] { return bench.in_reset(die, kLink); };
+  auto released = [&] { return !bench.in_reset(die, kLink); };
+  auto moved = [&] { return !bench.sync_fault_pending(die); };
+  auto active = [&] { return bench.link_active() && bench.credits_ready(); };
+  if (!bench.run_until(held, 10, "the link reset") ||
+      !bench.run_until(released, 100, "the link reset release") ||
+      !bench.run_until(moved, 200, "the late sync pulse") ||
+      !bench.run_until(active, 5000, "the link and its credits after the reset")) {
+    return false;
+  }
+  printf("  first pulse after the reset %d link cycles late, boundary at link cycle %llu\n", delay,
+         (unsigned long long)bench.sync_fault_cycle(die));
+
+  // Expect one sync error, found at the first pulse after the wrong lock, and a locked sequencer
+  uint32_t value = 0;
+  if (!read_reg(bench, die, MH_REG_CNT_SYNC_ERR, value)) return false;
+  printf("  %s CNT_SYNC_ERR %u\n", die_name(die).c_str(), value);
+  if (!expect_field(bench, die, "CNT_SYNC_ERR after a wrong first pulse", value, 1) ||
+      !read_reg(bench, die, MH_REG_ERR_STATUS, value) ||
+      !expect_field(bench, die, "ERR_STATUS.SYNC", (value & MH_ERR_SYNC_MASK) != 0, 1) ||
+      !read_reg(bench, die, MH_REG_STATUS, value) ||
+      !expect_field(bench, die, "STATUS.LOCKED", (value & MH_STATUS_LOCKED_MASK) != 0, 1) ||
+      !expect_field(bench, die, "STATUS.XING_RUN", (value & MH_STATUS_XING_RUN_MASK) != 0, 1) ||
+      !read_reg(bench, 1 - die, MH_REG_CNT_SYNC_ERR, value) ||
+      !expect_field(bench, 1 - die, "CNT_SYNC_ERR of the far die", value, 0)) {
+    return false;
+  }
+
+  // Carry traffic and expect it all delivered
+  if (!apply_traffic(cf, bench)) return false;
+  if (!bench.run_cycles(uint64_t(cf.number("cycles", 3000)))) return false;
+  printf("  drain\n");
+  if (!bench.drain(uint64_t(cf.number("drain", 20000)))) return false;
+  return nothing_lost(bench);
+}
+
 // Start a fabric reset at a sweep of delays after a ratio apply, with the link idle. A change
 // that is pending when the reset starts must still load during the reset, and the crossings
 // must restart at the new ratio once the reset ends.

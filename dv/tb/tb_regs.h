@@ -18,5 +18,6 @@ bool check_remote_credits(Bench &bench, int die);
 bool test_link_en_clear(const CaseFile &cf, const BenchConfig &cfg, Bench &bench);
 bool test_fabric_reset_ratio(const CaseFile &cf, const BenchConfig &cfg, Bench &bench);
 bool test_sync_link_reset(const CaseFile &cf, const BenchConfig &cfg, Bench &bench);
+bool test_sync_after_reset(const CaseFile &cf, const BenchConfig &cfg, Bench &bench);
 
 }  // namespace tb
