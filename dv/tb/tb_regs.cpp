@@ -165,6 +165,14 @@ bool check_counters(Bench &bench, bool error_free) {
         bench.fail(die_name(d) + " counted more replay timeouts than replays");
         return false;
       }
+
+      // Expect a NAK or a timeout behind every replay while no bring-up can start one
+      if (steady && replays > nak_rcvd + timeouts) {
+        bench.fail(die_name(d) + " counted " + std::to_string(replays) + " replays but only " +
+                   std::to_string(nak_rcvd) + " NAKs and " + std::to_string(timeouts) +
+                   " timeouts to start them");
+        return false;
+      }
       continue;
     }
 
