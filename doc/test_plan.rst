@@ -115,7 +115,8 @@ Arbitration
      - Test
      - Cover point
    * - Long-run share by the WEIGHTS register
-     - ``top_weights_equal``, ``top_weights_4_3``, ``top_weights_3_4``
+     - ``top_weights_equal``, ``top_weights_4_3``, ``top_weights_3_4``,
+       ``top_weights_5_4``, ``top_weights_13_15``, ``top_weights_0_1``
      - ``c_shared_flit``
    * - Seven slots filled from both channels at 7/8
      - ``top_throughput_7_8_d8``
@@ -131,6 +132,13 @@ Arbitration
    * - Low-latency message behind earlier messages of its channel
      - ``top_lowlat_behind_7_8``, ``top_lowlat_behind_heavy_1to1``
      - ``c_low_latency_pass``
+
+A four-beat port at 1/1 supplies at most four beats a link cycle, so the
+shares of ``top_weights_4_3`` and ``top_weights_3_4`` are the most that the
+favoured channel can take, and any larger weight ratio gives the same share.
+``top_weights_5_4``, ``top_weights_13_15`` and ``top_weights_0_1`` use shares
+inside that limit (5/9, 13/28 and 1/2, because a weight of 0 counts as 1).
+Every weight case holds the measured share to within 0.001.
 
 The ``lowlat`` tests hold every low-latency message with no earlier message
 of its channel ahead of it to an exact figure rather than to the uncontended
@@ -518,20 +526,30 @@ Corner cases of the requirements
      - Cover point
    * - A ratio change on one die while the other streams and a replay is
        in flight
-     - ``top_ratio_change_replay``, ``top_ratio_change_replay_s2050``
+     - ``top_ratio_change_replay``, ``top_ratio_change_replay_s2050``,
+       ``top_ratio_change_replay_8_31``
      - ``c_ratio_change_replay``
    * - A corrupted flit that carries the tail of a split message
-     - ``top_corrupt_tail_nak``
+     - ``top_corrupt_tail_nak``, ``top_corrupt_tail_8_31``
      - ``c_crc_err_open_msg``
    * - A corrupted acknowledgement that forces a timeout
      - ``top_corrupt_tail_nak``
      - ``c_timeout_replay``
    * - q = 31 near 1/4 with credits exhausted
-     - ``top_credits_8_31``
+     - ``top_credits_8_31``, ``top_credits_8_31_corrupt``
      - ``c_credits_out_q31``
    * - A sync pulse arriving mid-hyperperiod after reset
-     - ``top_reset_link_8_31_mid``, ``top_sync_late_3_4``
+     - ``top_reset_link_8_31_mid``, ``top_sync_late_3_4``,
+       ``top_sync_after_reset_8_31``, ``top_sync_after_reset_3_4``
      - ``c_sync_err``
+
+In ``top_sync_after_reset_8_31`` and ``top_sync_after_reset_3_4`` the first
+sync pulse after a link reset of an idle die comes 15 or 2 link cycles after
+the boundary. The die locks at that phase, and the next pulse must give
+exactly one sync error and a new lock, after which the traffic must arrive in
+full. The seeds 111 and 112 of ``top_ratio_change_replay`` are listed known
+issues, because a stall that begins before the apply, while replays are in
+flight, counts against the change and exceeds the 96 link cycles.
 
 Note that 1/4 cannot be written with q = 31, so the q = 31 case runs at 8/31,
 the nearest legal ratio above 1/4. ``c_crc_err_open_msg`` is reached when a
