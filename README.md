@@ -118,20 +118,20 @@ assertions on, including the block invariants at the end of `mh_d2d`
 (remote and local credits never exceed the buffers they protect, and every
 crossing read finds the slot written for its index).
 
-`make test` runs 9 unit tests and 126 top-level runs, two of them listed
-known issues (see Known issues). They cover traffic at fractional ratio pairs, corruption and replay, a NAK or an ack meeting the
-replay timeout in one cycle, sequence wrap, PHY delays from 0 to 32, bring-up
-with skew, corrupted INITs and words held across a link drop, retrain causes,
-a LINK_EN clear together with a retrain request, ratio changes with replays in
-flight, fabric resets while a ratio change is pending, sync faults at high and
-low ratios and one followed by a link reset, each reset alone in mid-traffic
-with full queues and a transfer on every port in the first cycle after it,
-one- and two-cycle link resets, a first sync pulse after a link reset in a
-wrong link cycle, link-domain outputs checked quiet from the first reset edge,
-and the latency probe, each half against the testbench's own time stamps.
-Every traffic, ratio-change and counter case with corrupted words compares
-the CRC-error and NAK counters with the words seen on the wire. A random soak
-of 614 cases
+`make test` runs 9 unit tests and 126 top-level runs, two of them listed known
+issues (see Known issues). They cover traffic at fractional ratio pairs,
+corruption and replay, a NAK or an ack meeting the replay timeout in one
+cycle, sequence wrap, PHY delays from 0 to 32, bring-up with skew, corrupted
+INITs and words held across a link drop, retrain causes, a LINK_EN clear
+together with a retrain request, ratio changes with replays in flight, fabric
+resets while a ratio change is pending, sync faults at high and low ratios and
+one followed by a link reset, each reset alone in mid-traffic with full queues
+and a transfer on every port in the first cycle after it, one- and two-cycle
+link resets, a first sync pulse after a link reset in a wrong link cycle,
+link-domain outputs checked quiet from the first reset edge, and the latency
+probe, each half against the testbench's own time stamps. Every traffic,
+ratio-change and counter case with corrupted words compares the CRC-error and
+NAK counters with the words seen on the wire. A random soak of 614 cases
 (`dv/tests/soak.py`) found four failures. They were traced to the testbench,
 the model and two assertion windows, and each is now a case in the list.
 
