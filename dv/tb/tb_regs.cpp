@@ -138,27 +138,34 @@ bool check_counters(Bench &bench, bool error_free) {
       for (int e = 0; e < kDies; e++) {
         steady = steady && bench.link_en_falls[e] == 0 && bench.init_restarts[e] == 0;
       }
-      uint32_t crc = 0, nak_sent = 0, nak_rcvd = 0, replays = 0, timeouts = 0, errors = 0;
+      uint32_t crc = 0, nak_sent = 0, nak_rcvd = 0, replays = 0, replayed = 0, timeouts = 0;
+      uint32_t errors = 0;
       if (!read_reg(bench, d, MH_REG_CNT_CRC_ERR, crc) ||
           !read_reg(bench, d, MH_REG_CNT_NAK_SENT, nak_sent) ||
           !read_reg(bench, d, MH_REG_CNT_NAK_RCVD, nak_rcvd) ||
           !read_reg(bench, d, MH_REG_CNT_REPLAY, replays) ||
+          !read_reg(bench, d, MH_REG_CNT_REPLAYED_FLIT, replayed) ||
           !read_reg(bench, d, MH_REG_CNT_TIMEOUT, timeouts) ||
           !read_reg(bench, d, MH_REG_ERR_STATUS, errors)) {
         return false;
       }
       printf("  %s CRC errors %u (wire %llu), NAKs sent %u (wire %llu), NAKs received %u "
-             "(wire %llu), replays %u, timeouts %u\n",
+             "(wire %llu), replays %u (wire %llu), replayed flits %u (wire %llu), timeouts %u\n",
              die_name(d).c_str(), crc, (unsigned long long)bench.crc_bad_received[d], nak_sent,
              (unsigned long long)bench.wire[d]->naks, nak_rcvd,
-             (unsigned long long)bench.nak_received[d], replays, timeouts);
+             (unsigned long long)bench.nak_received[d], replays,
+             (unsigned long long)bench.wire[d]->replays, replayed,
+             (unsigned long long)bench.wire[d]->replayed_flits, timeouts);
       if (!expect_field(bench, d, "CNT_CRC_ERR", crc, uint32_t(bench.crc_bad_received[d])) ||
           !expect_field(bench, d, "CNT_NAK_SENT", nak_sent, uint32_t(bench.wire[d]->naks)) ||
           !expect_field(bench, d, "ERR_STATUS.CRC", (errors & MH_ERR_CRC_MASK) != 0, crc != 0)) {
         return false;
       }
       if (steady &&
-          !expect_field(bench, d, "CNT_NAK_RCVD", nak_rcvd, uint32_t(bench.nak_received[d]))) {
+          (!expect_field(bench, d, "CNT_NAK_RCVD", nak_rcvd, uint32_t(bench.nak_received[d])) ||
+           !expect_field(bench, d, "CNT_REPLAY", replays, uint32_t(bench.wire[d]->replays)) ||
+           !expect_field(bench, d, "CNT_REPLAYED_FLIT", replayed,
+                         uint32_t(bench.wire[d]->replayed_flits)))) {
         return false;
       }
       if (timeouts > replays) {
