@@ -347,6 +347,14 @@ bool test_reset(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
                        "the end of the reset")) {
     return false;
   }
+
+  // Keep the far die's messages that had not reached a flit when its link went down
+  if (domain == kLink) {
+    for (int ch = 0; ch < mh::kChannels; ch++) {
+      mh::ChannelModel &in = bench.model[far][ch];
+      in.cap_loss_limit(in.wired_index() + (bench.wire[far]->partial_open(ch) ? 1 : 0));
+    }
+  }
   for (int ch = 0; ch < mh::kChannels; ch++) {
     bench.model[die][ch].fix_loss_limit();
     bench.model[far][ch].fix_loss_limit();
