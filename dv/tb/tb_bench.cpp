@@ -350,19 +350,17 @@ void Bench::post_link() {
     t.i_phy_link_up = up;
   }
 
-  // Raise sync for link cycle 0, unless a fault moves it one cycle later or drops it
+  // Raise sync for link cycle 0, unless a fault moves it sync_delay cycles later or drops it
   for (int d = 0; d < kDies; d++) {
     bool pulse = boundary_pre_[d];
-    if (sync_late_[d]) {
-      pulse = true;
-      sync_late_[d] = false;
-    }
+    if (sync_late_[d] > 0 && --sync_late_[d] == 0) pulse = true;
     if (boundary_pre_[d] && sync_fault_[d] != kSyncNone && !in_reset_[d]) {
       pulse = false;
-      sync_late_[d] = sync_fault_[d] == kSyncLate;
+      sync_late_[d] = sync_fault_[d] == kSyncLate ? sync_delay[d] : 0;
       sync_fault_at_[d] = link_edge_;
       printf("  die %s sync pulse %s at link cycle %llu\n", kDieName[d],
-             sync_late_[d] ? "one cycle late" : "missing", (unsigned long long)link_edge_);
+             sync_late_[d] ? (std::to_string(sync_late_[d]) + " link cycles late").c_str() : "missing",
+             (unsigned long long)link_edge_);
       sync_fault_[d] = kSyncNone;
     }
     dut_[d]->i_lnk_sync = pulse;
@@ -587,6 +585,11 @@ void Bench::check_replay_timer(int d) {
 // NAK the receiver sent meanwhile has been answered.
 void Bench::follow_recoveries(int d, const mh::Flit &f, bool corrupt, bool fresh) {
   auto distance = [](int from, int to) { return (to - from + mh::kSeqMod) % mh::kSeqMod; };
+
+  // Remember a lost NUL, which may lead the replay that the next word starts
+  bool lead_lost = lead_nul_lost_[d] && lead_nul_seq_[d] == f.seq && f.sequenced();
+  lead_nul_lost_[d] = f.nul() && corrupt;
+  lead_nul_seq_[d] = f.seq;
   if (f.init()) return;
 
   // Note the receiver's NAKs and acks, the copy of the flit that the receiver took, and the end
@@ -635,10 +638,11 @@ void Bench::follow_recoveries(int d, const mh::Flit &f, bool corrupt, bool fresh
   r.seq = outstanding ? f.seq : (r.base_ack + 1) % mh::kSeqMod;
   r.named = outstanding;
 
-  // A lost replay of the flit that the receiver's last NAK asked for gets no second NAK
+  // A lost replay of the flit that the receiver's last NAK asked for gets no second NAK only
+  // when the NUL leading that replay was lost too, because a good one at exp ends the episode
   int nak_ack = last_nak_ack_[1 - d];
   r.nak_spent = outstanding && nak_ack >= 0 && r.base_ack == nak_ack &&
-                r.seq == (nak_ack + 1) % mh::kSeqMod;
+                r.seq == (nak_ack + 1) % mh::kSeqMod && f.seq == r.seq && lead_lost;
   recoveries.push_back(r);
 }
 

@@ -241,6 +241,7 @@ class Bench {
   void sync_fault(int die, SyncFault fault) { sync_fault_[die] = fault; }
   bool sync_fault_pending(int die) const { return sync_fault_[die] != kSyncNone; }
   uint64_t sync_fault_cycle(int die) const { return sync_fault_at_[die]; }
+  int sync_delay[kDies] = {1, 1};
   void offer_after_reset(int die, Domain domain);
   PortOffer offers[kDies];
   uint64_t held_offers[kDies] = {0, 0};
@@ -357,6 +358,8 @@ class Bench {
   uint64_t timer_restart_[kDies] = {0, 0};
   bool replay_open_[kDies] = {false, false};
   uint64_t replay_last_[kDies] = {0, 0};
+  bool lead_nul_lost_[kDies] = {false, false};
+  int lead_nul_seq_[kDies] = {-1, -1};
   uint64_t phy_en_cycles_ = 0;
   uint64_t words_sent_[kDies] = {0, 0};
   bool ratio_load_pre_[kDies] = {false, false};
@@ -378,7 +381,7 @@ class Bench {
   bool await_sync_[kDies] = {true, true};
   SyncFault sync_fault_[kDies] = {kSyncNone, kSyncNone};
   uint64_t sync_fault_at_[kDies] = {0, 0};
-  bool sync_late_[kDies] = {false, false};
+  int sync_late_[kDies] = {0, 0};
   std::vector<std::string> violations_;
 };
 

@@ -405,6 +405,14 @@ bool test_reset(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
                        "the end of the reset")) {
     return false;
   }
+
+  // Keep the far die's messages that had not reached a flit when its link went down
+  if (domain == kLink) {
+    for (int ch = 0; ch < mh::kChannels; ch++) {
+      mh::ChannelModel &in = bench.model[far][ch];
+      in.cap_loss_limit(in.wired_index() + (bench.wire[far]->partial_open(ch) ? 1 : 0));
+    }
+  }
   for (int ch = 0; ch < mh::kChannels; ch++) {
     bench.model[die][ch].fix_loss_limit();
     bench.model[far][ch].fix_loss_limit();
@@ -582,10 +590,11 @@ bool test_sync(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
   // Expect the error counted on this die only, and the crossings locked and running
   uint32_t count = 0, status = 0, errors = 0;
   if (!read_counter(bench, die, MH_REG_CNT_SYNC_ERR, "sync errors", count)) return false;
-  uint32_t most = fault == kSyncLate ? 2 : 1;
-  if (count < 1 || count > most) {
+  // A late pulse is a missing pulse and a pulse at a wrong phase, unless every cycle is a boundary
+  uint32_t expected = fault == kSyncLate && q > 1 ? 2 : 1;
+  if (count != expected) {
     bench.fail(die_text(die) + " counted " + std::to_string(count) + " sync errors for one " +
-               kind + " pulse, expected 1 to " + std::to_string(most));
+               kind + " pulse, expected " + std::to_string(expected));
     return false;
   }
   if (!read_reg(bench, die, MH_REG_ERR_STATUS, errors) ||
@@ -914,11 +923,13 @@ bool test_retrain(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
     uint32_t state = (status & MH_STATUS_LINK_STATE_MASK) >> MH_STATUS_LINK_STATE_SHIFT;
     if (!expect_value(bench, d, "STATUS.LINK_STATE", state, MH_LINK_ACTIVE)) return false;
   }
-  uint32_t retrains = 0;
-  if (!read_counter(bench, die, MH_REG_CNT_RETRAIN, "retrains", retrains)) return false;
-  if (retrains == 0) {
-    bench.fail(die_text(die) + " counted no retrain");
-    return false;
+  // Expect one retrain on each die, the far one retraining on the link drop or the INIT restart
+  for (int d = 0; d < kDies; d++) {
+    uint32_t retrains = 0;
+    if (!read_counter(bench, d, MH_REG_CNT_RETRAIN, "retrains", retrains) ||
+        !expect_value(bench, d, "retrain counter", retrains, 1)) {
+      return false;
+    }
   }
 
   // Expect an INIT restart of both dies without a link-enable drop, and none once they are back

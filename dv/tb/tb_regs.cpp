@@ -126,6 +126,12 @@ bool apply_ratio(Bench &bench, int die, int p, int q) {
 }
 
 bool check_counters(Bench &bench, bool error_free) {
+  // Stop corrupting and let the last replays finish, so that the reads see the wire's counts
+  if (!error_free) {
+    bench.set_corrupt_rate(0.0);
+    if (!bench.run_cycles(1000)) return false;
+  }
+
   for (int d = 0; d < kDies; d++) {
     // Compare dropped null transfers with the model
     uint32_t value = 0;
@@ -139,8 +145,60 @@ bool check_counters(Bench &bench, bool error_free) {
       return false;
     }
 
+    // Compare the error and NAK counters with the wire when words were corrupted. A link reset
+    // of the die clears its counters, and a NAK reaching a die that is not active is ignored.
+    if (!error_free) {
+      if (bench.wire[d]->fresh_allowed != 0) continue;
+      bool steady = true;
+      for (int e = 0; e < kDies; e++) {
+        steady = steady && bench.link_en_falls[e] == 0 && bench.init_restarts[e] == 0;
+      }
+      uint32_t crc = 0, nak_sent = 0, nak_rcvd = 0, replays = 0, replayed = 0, timeouts = 0;
+      uint32_t errors = 0;
+      if (!read_reg(bench, d, MH_REG_CNT_CRC_ERR, crc) ||
+          !read_reg(bench, d, MH_REG_CNT_NAK_SENT, nak_sent) ||
+          !read_reg(bench, d, MH_REG_CNT_NAK_RCVD, nak_rcvd) ||
+          !read_reg(bench, d, MH_REG_CNT_REPLAY, replays) ||
+          !read_reg(bench, d, MH_REG_CNT_REPLAYED_FLIT, replayed) ||
+          !read_reg(bench, d, MH_REG_CNT_TIMEOUT, timeouts) ||
+          !read_reg(bench, d, MH_REG_ERR_STATUS, errors)) {
+        return false;
+      }
+      printf("  %s CRC errors %u (wire %llu), NAKs sent %u (wire %llu), NAKs received %u "
+             "(wire %llu), replays %u (wire %llu), replayed flits %u (wire %llu), timeouts %u\n",
+             die_name(d).c_str(), crc, (unsigned long long)bench.crc_bad_received[d], nak_sent,
+             (unsigned long long)bench.wire[d]->naks, nak_rcvd,
+             (unsigned long long)bench.nak_received[d], replays,
+             (unsigned long long)bench.wire[d]->replays, replayed,
+             (unsigned long long)bench.wire[d]->replayed_flits, timeouts);
+      if (!expect_field(bench, d, "CNT_CRC_ERR", crc, uint32_t(bench.crc_bad_received[d])) ||
+          !expect_field(bench, d, "CNT_NAK_SENT", nak_sent, uint32_t(bench.wire[d]->naks)) ||
+          !expect_field(bench, d, "ERR_STATUS.CRC", (errors & MH_ERR_CRC_MASK) != 0, crc != 0)) {
+        return false;
+      }
+      if (steady &&
+          (!expect_field(bench, d, "CNT_NAK_RCVD", nak_rcvd, uint32_t(bench.nak_received[d])) ||
+           !expect_field(bench, d, "CNT_REPLAY", replays, uint32_t(bench.wire[d]->replays)) ||
+           !expect_field(bench, d, "CNT_REPLAYED_FLIT", replayed,
+                         uint32_t(bench.wire[d]->replayed_flits)))) {
+        return false;
+      }
+      if (timeouts > replays) {
+        bench.fail(die_name(d) + " counted more replay timeouts than replays");
+        return false;
+      }
+
+      // Expect a NAK or a timeout behind every replay while no bring-up can start one
+      if (steady && replays > nak_rcvd + timeouts) {
+        bench.fail(die_name(d) + " counted " + std::to_string(replays) + " replays but only " +
+                   std::to_string(nak_rcvd) + " NAKs and " + std::to_string(timeouts) +
+                   " timeouts to start them");
+        return false;
+      }
+      continue;
+    }
+
     // Expect no error on a clean link
-    if (!error_free) continue;
     const struct {
       uint32_t addr;
       const char *name;
@@ -338,6 +396,58 @@ bool test_sync_link_reset(const CaseFile &cf, const BenchConfig &cfg, Bench &ben
                       (value & MH_STATUS_XING_RUN_MASK) != 0, 1)) {
       return false;
     }
+  }
+
+  // Carry traffic and expect it all delivered
+  if (!apply_traffic(cf, bench)) return false;
+  if (!bench.run_cycles(uint64_t(cf.number("cycles", 3000)))) return false;
+  printf("  drain\n");
+  if (!bench.drain(uint64_t(cf.number("drain", 20000)))) return false;
+  return nothing_lost(bench);
+}
+
+// Reset the link domain of an idle die and give it its first sync pulse after the reset in a
+// wrong link cycle. The die locks at that phase, finds the error at the next pulse and locks again.
+bool test_sync_after_reset(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
+  (void)cfg;
+  int die = cf.get("target_die", "a") == "b" ? 1 : 0;
+  int delay = int(cf.number("sync_delay", 1));
+  if (delay < 1 || delay >= bench.fabric[die].q) {
+    bench.fail("sync_delay must lie inside the hyperperiod of " + std::to_string(bench.fabric[die].q));
+    return false;
+  }
+  if (!bring_up(bench)) return false;
+
+  // Reset, and move the first pulse after the release
+  bench.sync_delay[die] = delay;
+  bench.reset(die, kLink, 40);
+  bench.sync_fault(die, kSyncLate);
+  auto held = [&] { return bench.in_reset(die, kLink); };
+  auto released = [&] { return !bench.in_reset(die, kLink); };
+  auto moved = [&] { return !bench.sync_fault_pending(die); };
+  auto active = [&] { return bench.link_active() && bench.credits_ready(); };
+  if (!bench.run_until(held, 10, "the link reset") ||
+      !bench.run_until(released, 100, "the link reset release") ||
+      !bench.run_until(moved, 200, "the late sync pulse") ||
+      !bench.run_until(active, 5000, "the link and its credits after the reset")) {
+    return false;
+  }
+  printf("  first pulse after the reset %d link cycles late, boundary at link cycle %llu\n", delay,
+         (unsigned long long)bench.sync_fault_cycle(die));
+
+  // Expect one sync error, found at the first pulse after the wrong lock, and a locked sequencer
+  uint32_t value = 0;
+  if (!read_reg(bench, die, MH_REG_CNT_SYNC_ERR, value)) return false;
+  printf("  %s CNT_SYNC_ERR %u\n", die_name(die).c_str(), value);
+  if (!expect_field(bench, die, "CNT_SYNC_ERR after a wrong first pulse", value, 1) ||
+      !read_reg(bench, die, MH_REG_ERR_STATUS, value) ||
+      !expect_field(bench, die, "ERR_STATUS.SYNC", (value & MH_ERR_SYNC_MASK) != 0, 1) ||
+      !read_reg(bench, die, MH_REG_STATUS, value) ||
+      !expect_field(bench, die, "STATUS.LOCKED", (value & MH_STATUS_LOCKED_MASK) != 0, 1) ||
+      !expect_field(bench, die, "STATUS.XING_RUN", (value & MH_STATUS_XING_RUN_MASK) != 0, 1) ||
+      !read_reg(bench, 1 - die, MH_REG_CNT_SYNC_ERR, value) ||
+      !expect_field(bench, 1 - die, "CNT_SYNC_ERR of the far die", value, 0)) {
+    return false;
   }
 
   // Carry traffic and expect it all delivered

@@ -118,16 +118,20 @@ assertions on, including the block invariants at the end of `mh_d2d`
 (remote and local credits never exceed the buffers they protect, and every
 crossing read finds the slot written for its index).
 
-`make test` runs 8 unit tests and 107 top-level cases. They cover traffic at
-fractional ratio pairs, corruption and replay, a NAK or an ack meeting the
-replay timeout in one cycle, sequence wrap, PHY delays from 0 to 32, bring-up
-with skew, corrupted INITs and words held across a link drop, retrain causes,
-a LINK_EN clear together with a retrain request, ratio changes with replays in
-flight, fabric resets while a ratio change is pending, sync faults at high and
-low ratios and one followed by a link reset, each reset alone in mid-traffic
-with full queues and a transfer on every port in the first cycle after it,
-one- and two-cycle link resets, link-domain outputs checked quiet from the
-first reset edge, and the latency probe. A random soak of 614 cases
+`make test` runs 9 unit tests and 126 top-level runs, two of them listed known
+issues (see Known issues). They cover traffic at fractional ratio pairs,
+corruption and replay, a NAK or an ack meeting the replay timeout in one
+cycle, sequence wrap, PHY delays from 0 to 32, bring-up with skew, corrupted
+INITs and words held across a link drop, retrain causes, a LINK_EN clear
+together with a retrain request, ratio changes with replays in flight, fabric
+resets while a ratio change is pending, sync faults at high and low ratios and
+one followed by a link reset, each reset alone in mid-traffic with full queues
+and a transfer on every port in the first cycle after it, one- and two-cycle
+link resets, a first sync pulse after a link reset in a wrong link cycle,
+link-domain outputs checked quiet from the first reset edge, and the latency
+probe, each half against the testbench's own time stamps. Every traffic,
+ratio-change and counter case with corrupted words compares the CRC-error and
+NAK counters with the words seen on the wire. A random soak of 614 cases
 (`dv/tests/soak.py`) found four failures. They were traced to the testbench,
 the model and two assertion windows, and each is now a case in the list. A
 second soak aimed at ratio changes at every corruption rate up to one word in
@@ -287,6 +291,7 @@ minutes of compiling.
 | Two-die netlist test | `make gate`'s two-die testbench passed on the netlist of revision b921e63 and has not been run on the present one. |
 | Recovery stalls | A flit whose NAK is corrupted too waits for the replay timeout, which stalled the ports of die B for up to 280 link cycles in `top_ratio_change_replay_s2050` (`make test`). No figure of the specification bounds such a stall. The ratio-change tests report it apart from the change's own stall, as the Ratio change section of the specification describes. |
 | Ratio-change stall rules | The specification sets only recoveries that the replay timeout ends apart from a change's stall, and counts a gap that began before the apply from its beginning. The testbench also sets NAK replays apart, and counts a gap that a recovery held before the apply from the apply, because no change causes or shortens either (the test plan, section Clocks and ratio changes). |
+| Ratio-change stall with replays | At seeds 111 and 112 of the `ratio_change_replay` case, die B's message transmit port stops 217 and 64 link cycles before the apply, while replays are in flight, and stays stopped until the restart. The Ratio change section of the specification counts such a gap against the change, so the cases fail the 96-cycle limit (274.7 and 112 link cycles). They are listed in `dv/tests/known_issues` (`make test`), and the cause is not traced yet. Seven of 40 seeds from 100 to 139 fail in this way, and so do seeds 304, 305 and 307 of 20 seeds of `ratio_change_replay_8_31`, one of them on a receive port. |
 | Crossing cover points at 1/4 | At p = 1 and q > 1 a transmit read never shares a clock event with a receive read, and the last transmit read after a fabric reset comes at the first link edge after it. `mh_xing/r1_4_cover` therefore covers `c_sync_restart_apart` and `c_fab_reset_last_read` in place of `c_sync_restart` and `c_fab_reset_read`, which the 1/1, 3/4 and 7/8 cover tasks reach (`make formal`). |
 | `make formal` time | The crossing proof takes about 11 minutes at four jobs, most of it in the race task at 1/2 and 1/1 (depth 40). |
 | Bring-up assumptions | The quiet window assumes in-order delivery, a PHY delay of at most 32 link cycles, and held words delivered within that delay after link-up (the specification, section Bring-up). Each bring-up takes 128 link cycles longer. |
