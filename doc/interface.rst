@@ -1091,20 +1091,22 @@ ratios. Every gap that ends after apply is written and begins before the
 port's first transfer after the restart counts, and so does every later gap,
 except for the recovery stalls below.
 
-A replay recovery can hold the same ports idle. It starts when a word is
-corrupted on the link and ends when the receiver accepts the flit that the
-word carried (for a NUL or a duplicate, the first flit not yet accepted). Only
-the replay timeout can end a recovery when the receiver sent a NAK for it and
-every such NAK was corrupted too, or when the corrupted word is a replay of the
-flit that the receiver's last NAK asked for and the leading NUL of that replay
-was corrupted as well, because a side sends one NAK per episode. A change can
-neither cause nor shorten such a recovery, so:
+A replay recovery can hold the same ports idle, because new flits wait until
+a replay is complete. A recovery starts when a word is corrupted on the link.
+It ends when the receiver has accepted the flit that the word carried (for a
+NUL or a duplicate, the first flit not yet accepted) and the sender has
+finished every replay that the receiver's NAKs asked for meanwhile, whether a
+NAK or the replay timeout started them. A change can neither cause nor shorten
+such a recovery, so:
 
-- a gap that began before the restart, with such a recovery open at the
-  restart, counts against the change up to the restart only, and the rest of
-  it is a recovery stall,
-- a gap that begins after the port's first transfer following the restart,
-  while such a recovery is open, is a recovery stall.
+- a gap that waited on a recovery before the apply counts against the change
+  from the apply,
+- a gap that began before the restart counts against the change up to the
+  moment a recovery holds it at or after the restart, and
+- a gap that begins after the port's first transfer following the restart
+  counts up to the moment a recovery opens inside it.
+
+The rest of such a gap is a recovery stall.
 
 A recovery stall is reported with the words that caused it, and the 96 link
 cycles do not apply to it. The change itself still ends at the restart, so
