@@ -229,6 +229,16 @@ Link protocol
    * - Replay limit, then retrain
      - ``unit_retry``
      - ``c_replay_limit``
+   * - Replay limit exceeded under corruption of one direction at 7/8 and 1/1,
+       and of both directions with split messages open both ways, then
+       retrain and recovery without loss
+     - ``top_replay_limit_7_8``, ``top_replay_limit_1to1``,
+       ``top_replay_limit_split_7_8``
+     - none, checked by the test
+   * - Replays without ack progress up to REPLAY_LIMIT and no further, with
+       no retrain
+     - ``top_replay_limit_short_7_8``
+     - none, checked by the test
    * - Reserved fmt and an ack outside the window
      - ``unit_retry``
      - ``c_reserved_fmt``, ``c_ack_error``
@@ -261,6 +271,50 @@ Link protocol
    * - Goodput with one flit in 1,000 corrupted at 7/8
      - ``top_recovery_7_8``
      - none, measured by the test
+
+The ``top_replay_limit`` tests set REPLAY_LIMIT and REPLAY_TIMEOUT on one die
+and keep the far die's words from getting through to it. The ``_7_8`` and
+``_1to1`` cases corrupt a run of consecutive words of the limited die only,
+given as ``corrupt_run_a`` or ``corrupt_run_b`` with the index of the first
+word and a count. The ``_split_7_8`` case corrupts every word both ways from
+a link cycle in which both dies have a message split over two flits, until the
+first link-enable drop.
+
+The test counts the replays that the limited die sends on the wire from the
+first corrupted word. It expects exactly REPLAY_LIMIT of them before the die
+drops ``o_phy_link_en``, because the replay that exceeds the limit sends only
+its NUL. The limited die must drop its enable first and the far die must
+follow on the PHY link drop. Each enable must stay low for at least 64 link
+cycles, and each die must read LINK_STATE as RETRAIN meanwhile. While the link
+is down, the limited die must read CNT_REPLAY one above the replays on the
+wire, CNT_REPLAYED_FLIT equal to the replayed flits on the wire, and
+CNT_REPLAY_LIMIT and CNT_RETRAIN as 1. With split messages, both dies must
+hold the head of a message whose tail has not arrived when the link drops.
+
+Neither die is reset, so neither bring-up is fresh. After the link is back
+and the traffic has drained, every message must have arrived once and in
+order and every remote credit must be home. Each die must then count one
+retrain and one link-enable drop, and only the limited die must count the
+limit in CNT_REPLAY_LIMIT and ERR_STATUS.REPLAY_LIMIT. CNT_TIMEOUT of the
+limited die must equal the limit plus one, less the NAKs that it received
+from the first corrupted word to the drop. CNT_CRC_ERR, CNT_NAK_SENT,
+CNT_NAK_RCVD, CNT_REPLAY and CNT_REPLAYED_FLIT must match the wire, and no
+flit, message or protocol error may be counted.
+
+A corruption run must cover the first flit of the last replay that is sent
+in full, and its last word must reach the far die inside the quiet window of
+the bring-up after the retrain. The test fails when either does not hold, so
+adjust the count when you change the traffic, the timeout or the PHY delay.
+
+``top_replay_limit_short_7_8`` sets REPLAY_LIMIT to 3 and corrupts the first
+flits of the first two replays, so the third replay goes through. It expects
+exactly three replays without ack progress, and no retrain, no link-enable
+drop and no CNT_REPLAY_LIMIT count on either die.
+
+The specification does not say whether a bring-up replay with no flit to
+resend starts, so CNT_REPLAY of a die in that position may read one above
+the wire. No test provokes limit hits in consecutive link cycles, which
+CNT_REPLAY_LIMIT counts once.
 
 
 Bring-up and retrain

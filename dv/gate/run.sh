@@ -57,7 +57,7 @@ if measure "$build/tb_build.time" verilator --cc --exe --build -j 2 \
   --output-groups 0 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
   -Mdir "$obj" -o mh_tb_gate \
   dv/tb/tb_main.cpp dv/tb/tb_bench.cpp dv/tb/tb_corners.cpp dv/tb/tb_regs.cpp dv/tb/tb_probe.cpp \
-  dv/tb/tb_lowlat.cpp dv/model/mh_tlm.cpp > "$build/tb_build.log" 2>&1; then
+  dv/tb/tb_lowlat.cpp dv/tb/tb_replay_limit.cpp dv/model/mh_tlm.cpp > "$build/tb_build.log" 2>&1; then
   echo "gate: testbench built in $(cat "$build/tb_build.time")"
   seed=$(sed -n 's/^seed *= *\([0-9]*\).*/\1/p' "dv/tests/cases/$case_name.case")
   echo "gate: running $case_name on the netlist"

@@ -28,7 +28,7 @@ flock build/verif/.lock verilator --cc --exe --build --assert -j 2 \
   -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O2 OPT_GLOBAL=-O2" \
   -Mdir "$obj" -o mh_tb_top \
   dv/tb/tb_main.cpp dv/tb/tb_bench.cpp dv/tb/tb_corners.cpp dv/tb/tb_regs.cpp dv/tb/tb_probe.cpp \
-  dv/tb/tb_lowlat.cpp dv/model/mh_tlm.cpp \
+  dv/tb/tb_lowlat.cpp dv/tb/tb_replay_limit.cpp dv/model/mh_tlm.cpp \
   >build/verif/build.log 2>&1 || {
   tail -n 40 build/verif/build.log
   echo "FAIL $name: testbench build failed"

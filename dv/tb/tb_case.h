@@ -58,5 +58,7 @@ bool test_retrain(const CaseFile &cf, const BenchConfig &cfg, Bench &bench);
 bool test_held_words(const CaseFile &cf, const BenchConfig &cfg, Bench &bench);
 bool test_nak_timeout(const CaseFile &cf, const BenchConfig &cfg, Bench &bench);
 bool test_lowlat(const CaseFile &cf, const BenchConfig &cfg, Bench &bench);
+bool corrupt_runs(const CaseFile &cf, BenchConfig &cfg);
+bool test_replay_limit(const CaseFile &cf, const BenchConfig &cfg, Bench &bench);
 
 }  // namespace tb

@@ -920,7 +920,8 @@ int main(int argc, char **argv) {
       "split_both",    "probe_senders", "retrain_cause", "retrain_die",   "retrain_after",
       "reset_accesses", "phy_hold",      "sweep",         "active_at_reset", "ll_enable_a",
       "ll_enable_b",   "min_lowlat",    "min_behind",    "target_die",      "clear_after",
-      "delays"};
+      "delays",        "limit_die",     "replay_limit",  "replay_timeout",  "expect_retrain",
+      "corrupt_run_a", "corrupt_run_b", "corrupt_both_after"};
   for (const auto &item : cf.items) {
     bool known = item.first.find('.') != std::string::npos;
     for (const char *key : kKeys) known = known || item.first == key;
@@ -966,6 +967,10 @@ int main(int argc, char **argv) {
     return 1;
   }
   std::string test = cf.get("test");
+  if (test == "replay_limit" && !tb::corrupt_runs(cf, cfg)) {
+    printf("FAIL %s: bad corruption run\n", cfg.name.c_str());
+    return 2;
+  }
   printf("RUN %s test=%s seed=%llu ratio=%d/%d:%d/%d phase=%d:%d D=%d\n", cfg.name.c_str(),
          test.c_str(), (unsigned long long)cfg.seed, cfg.p[0], cfg.q[0], cfg.p[1], cfg.q[1],
          cfg.phase[0], cfg.phase[1], cfg.delay);
@@ -1014,6 +1019,8 @@ int main(int argc, char **argv) {
     ok = tb::test_fabric_reset_ratio(cf, cfg, bench);
   } else if (test == "sync_link_reset") {
     ok = tb::test_sync_link_reset(cf, cfg, bench);
+  } else if (test == "replay_limit") {
+    ok = tb::test_replay_limit(cf, cfg, bench);
   } else {
     bench.fail("unknown test kind " + test);
   }

@@ -1,0 +1,467 @@
+// Replay limit under sustained corruption
+
+#include <cstdio>
+#include <iterator>
+#include <string>
+#include <vector>
+
+#include "mh_d2d_regs.h"
+#include "tb_case.h"
+#include "tb_regs.h"
+
+namespace tb {
+
+namespace {
+
+constexpr uint64_t kNever = UINT64_MAX;
+
+// Link cycles that o_phy_link_en stays low in a retrain, and the bring-up quiet window
+constexpr uint64_t kRetrainLow = 64;
+constexpr uint64_t kBringupQuiet = 128;
+
+// Link cycles after a link-enable fall before the counters are read
+constexpr uint64_t kReadDelay = 16;
+
+std::string die_text(int die) { return std::string("die ") + kDieName[die]; }
+
+bool expect_count(Bench &bench, int die, const char *what, uint64_t seen, uint64_t expected) {
+  printf("  %s %s %llu, expected %llu\n", die_text(die).c_str(), what, (unsigned long long)seen,
+         (unsigned long long)expected);
+  if (seen == expected) return true;
+  bench.fail(die_text(die) + " " + what + " is " + std::to_string(seen) + ", expected " +
+             std::to_string(expected));
+  return false;
+}
+
+uint32_t link_state(uint32_t status) {
+  return (status & MH_STATUS_LINK_STATE_MASK) >> MH_STATUS_LINK_STATE_SHIFT;
+}
+
+bool any_head_open(const mh::ReceiveMonitor &m) {
+  return m.head_open(mh::kChMsg) || m.head_open(mh::kChStr);
+}
+
+bool any_partial(const mh::WireMonitor &w) {
+  return w.partial_open(mh::kChMsg) || w.partial_open(mh::kChStr);
+}
+
+// Reads queued at a link-enable fall, to be checked once the link is back
+struct FallReads {
+  size_t first = 0;
+  size_t count = 0;
+  uint64_t replays = 0;
+  uint64_t replayed_flits = 0;
+};
+
+// What the bench saw of one die from the start of the corruption on
+struct DieTrace {
+  bool enable = true;
+  uint64_t fall = kNever;
+  uint64_t rise = kNever;
+  uint64_t inits_at_fall = 0;
+  uint64_t replays_at_fall = 0;
+  uint64_t naks_at_fall = 0;
+  bool heads_at_fall = false;
+  bool reads_queued = false;
+  FallReads reads;
+  uint64_t back = kNever;
+  bool empty_bringup_replay = false;
+  uint64_t corrupted = 0;
+  uint64_t last_corrupt = 0;
+};
+
+const uint32_t kFallRegs[] = {MH_REG_STATUS, MH_REG_CNT_REPLAY, MH_REG_CNT_REPLAYED_FLIT,
+                              MH_REG_CNT_REPLAY_LIMIT, MH_REG_CNT_RETRAIN};
+
+}  // namespace
+
+// Turn "corrupt_run_a = first count" into word indices of the die's own corruption list
+bool corrupt_runs(const CaseFile &cf, BenchConfig &cfg) {
+  for (int d = 0; d < kDies; d++) {
+    std::string key = std::string("corrupt_run_") + (d == 0 ? "a" : "b");
+    if (!cf.has(key)) continue;
+    unsigned long long first = 0, count = 0;
+    if (sscanf(cf.get(key).c_str(), "%llu %llu", &first, &count) != 2 || first == 0) {
+      printf("bad %s line, expected the first word index (from 1) and a count\n", key.c_str());
+      return false;
+    }
+    for (unsigned long long i = 0; i < count; i++) cfg.corrupt_words[d].push_back(first + i);
+  }
+  return true;
+}
+
+// Drive one die past its replay limit, or just short of it, and check the retrain and counters
+bool test_replay_limit(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
+  int lim = cf.get("limit_die", "a") == "b" ? 1 : 0;
+  int far = 1 - lim;
+  uint32_t limit = uint32_t(cf.number("replay_limit", MH_REPLAY_LIMIT_RESET));
+  uint32_t timeout = uint32_t(cf.number("replay_timeout", MH_REPLAY_TIMEOUT_RESET));
+  bool expect_retrain = cf.number("expect_retrain", 1) != 0;
+  bool both_ways = cf.has("corrupt_both_after");
+  bool need_splits = cf.number("split_both", 0) != 0;
+  if (!both_ways && cfg.corrupt_words[lim].empty()) {
+    bench.fail("the case corrupts nothing from the limited die");
+    return false;
+  }
+
+  // Set the limit and the timeout of the limited die
+  if (!bring_up(bench)) return false;
+  uint32_t back = 0;
+  printf("  %s REPLAY_LIMIT %u, REPLAY_TIMEOUT %u\n", die_text(lim).c_str(), limit, timeout);
+  if (!write_reg(bench, lim, MH_REG_REPLAY_LIMIT, limit) ||
+      !write_reg(bench, lim, MH_REG_REPLAY_TIMEOUT, timeout) ||
+      !read_reg(bench, lim, MH_REG_REPLAY_LIMIT, back)) {
+    return false;
+  }
+  if (!expect_count(bench, lim, "REPLAY_LIMIT read back", back, limit)) return false;
+  if (!apply_traffic(cf, bench)) {
+    bench.fail("bad traffic settings in the case file");
+    return false;
+  }
+
+  // Start corrupting both ways once both senders have a message split over flits
+  if (both_ways) {
+    if (!bench.run_cycles(uint64_t(cf.number("corrupt_both_after", 1000)))) return false;
+    auto split = [&] { return any_partial(*bench.wire[0]) && any_partial(*bench.wire[1]); };
+    if (!bench.run_until(split, 5000, "a split message from both dies")) return false;
+    printf("  corrupting every word both ways from link cycle %llu\n",
+           (unsigned long long)(bench.link_cycle() + 1));
+    bench.strict_nul_seq = false;
+    bench.set_corrupt_rate(1.0);
+  }
+
+  // Wait for the first corrupted word of the limited die
+  auto started = [&] { return bench.words_corrupted[lim] > 0; };
+  if (!bench.run_until(started, 20000, "the first corrupted word")) return false;
+  uint64_t start = bench.link_cycle();
+  uint64_t replays_at_start = bench.wire[lim]->replays;
+  uint64_t naks_at_start = bench.nak_received[lim];
+  printf("  first corrupted word from %s at link cycle %llu\n", die_text(lim).c_str(),
+         (unsigned long long)start);
+
+  // Find the recovery of that word, which closes when the far die accepts the flit again
+  size_t recovery_index = bench.recoveries.size();
+  for (size_t i = 0; i < bench.recoveries.size(); i++) {
+    const Recovery &r = bench.recoveries[i];
+    if (r.sender == lim && r.sent == start) recovery_index = i;
+  }
+  if (recovery_index == bench.recoveries.size()) {
+    bench.fail("no recovery opened at the first corrupted word");
+    return false;
+  }
+
+  // Follow both dies cycle by cycle until the link is back, or the recovery has closed
+  DieTrace trace[kDies];
+  uint64_t corrupted_before[kDies] = {bench.words_corrupted[0], bench.words_corrupted[1]};
+  uint64_t both_enabled = kNever;
+  uint64_t replays_at_close = kNever;
+  uint64_t naks_at_close = 0;
+  uint64_t replays_seen = replays_at_start;
+  std::string replay_cycles;
+  auto follow = [&] {
+    uint64_t now = bench.link_cycle();
+    if (bench.wire[lim]->replays != replays_seen) {
+      replays_seen = bench.wire[lim]->replays;
+      replay_cycles += " " + std::to_string(now);
+    }
+    for (int d = 0; d < kDies; d++) {
+      DieTrace &t = trace[d];
+      if (bench.words_corrupted[d] != corrupted_before[d]) {
+        corrupted_before[d] = bench.words_corrupted[d];
+        t.corrupted++;
+        t.last_corrupt = now;
+      }
+      bool enable = bench.phy_link_en(d);
+      if (t.enable && !enable && t.fall == kNever) {
+        t.fall = now;
+        t.inits_at_fall = bench.wire[d]->init_words;
+        t.replays_at_fall = bench.wire[d]->replays;
+        t.naks_at_fall = bench.nak_received[d];
+        t.heads_at_fall = any_head_open(*bench.received[d]);
+        printf("  %s o_phy_link_en falls at link cycle %llu\n", die_text(d).c_str(),
+               (unsigned long long)now);
+        if (both_ways) bench.set_corrupt_rate(0.0);
+      }
+      if (!t.enable && enable && t.fall != kNever && t.rise == kNever) {
+        t.rise = now;
+        printf("  %s o_phy_link_en rises at link cycle %llu\n", die_text(d).c_str(),
+               (unsigned long long)now);
+      }
+      t.enable = enable;
+
+      // Read STATUS and the replay counters while the link is down
+      if (t.fall != kNever && !t.reads_queued && now >= t.fall + kReadDelay) {
+        t.reads_queued = true;
+        t.reads.first = bench.apb_results[d].size();
+        t.reads.count = d == lim ? std::size(kFallRegs) : 1;
+        t.reads.replays = bench.wire[d]->replays;
+        t.reads.replayed_flits = bench.wire[d]->replayed_flits;
+        for (size_t i = 0; i < t.reads.count; i++) bench.apb_queue(d, false, kFallRegs[i], 0);
+      }
+
+      // Note the first word after the bring-up, which ends the retrain on the wire
+      if (t.fall != kNever && t.back == kNever && bench.wire[d]->init_words > t.inits_at_fall &&
+          !bench.wire[d]->bringing_up) {
+        t.back = now;
+      }
+    }
+
+    // Note when both enables are up again and what each die still has to replay
+    if (both_enabled == kNever && trace[0].rise != kNever && trace[1].rise != kNever &&
+        bench.phy_link_en(0) && bench.phy_link_en(1)) {
+      both_enabled = now;
+      for (int d = 0; d < kDies; d++) {
+        trace[d].empty_bringup_replay = bench.received[1 - d]->exp() == bench.wire[d]->next_seq();
+      }
+    }
+    const Recovery &r = bench.recoveries[recovery_index];
+    if (r.closed != UINT64_MAX && replays_at_close == kNever) {
+      replays_at_close = bench.wire[lim]->replays;
+      naks_at_close = bench.nak_received[lim];
+      printf("  %s flit seq %d accepted again by link cycle %llu\n", die_text(lim).c_str(), r.seq,
+             (unsigned long long)r.closed);
+    }
+    if (expect_retrain) return trace[0].back != kNever && trace[1].back != kNever;
+    return replays_at_close != kNever || trace[0].fall != kNever || trace[1].fall != kNever;
+  };
+  const char *what = expect_retrain ? "the retrain and the link to come back"
+                                    : "the corrupted flit to be accepted again";
+  if (!bench.run_until(follow, uint64_t(cf.number("wait_limit", 20000)), what)) return false;
+
+  // Keep the traffic going, then drain while still following the dies
+  uint64_t cycles = uint64_t(cf.number("cycles", 3000));
+  for (uint64_t n = 0; n < cycles && !bench.failed(); n++) {
+    bench.step();
+    follow();
+  }
+  printf("  drain\n");
+  bench.stop_traffic();
+  if (!bench.drain(uint64_t(cf.number("drain", 20000)))) return false;
+  if (!bench.run_cycles(1000)) return false;
+
+  printf("  %s replays began on the wire at link cycles%s\n", die_text(lim).c_str(),
+         replay_cycles.c_str());
+
+  // Expect no retrain at all when the replays stop short of the limit
+  uint64_t replays_in_window = 0;
+  uint64_t naks_in_window = 0;
+  if (!expect_retrain) {
+    for (int d = 0; d < kDies; d++) {
+      if (trace[d].fall != kNever) {
+        bench.fail(die_text(d) + " dropped o_phy_link_en at link cycle " +
+                   std::to_string(trace[d].fall) + " although the replays stopped at the limit");
+        return false;
+      }
+    }
+    if (replays_at_close == kNever) {
+      bench.fail("the corrupted flit was never accepted again");
+      return false;
+    }
+    replays_in_window = replays_at_close - replays_at_start;
+    naks_in_window = naks_at_close - naks_at_start;
+    printf("  %s corrupted %llu words, the last at link cycle %llu\n", die_text(lim).c_str(),
+           (unsigned long long)trace[lim].corrupted, (unsigned long long)trace[lim].last_corrupt);
+    printf("  %s replays from the first corrupted word until the flit was accepted %llu, "
+           "NAKs received %llu\n",
+           die_text(lim).c_str(), (unsigned long long)replays_in_window,
+           (unsigned long long)naks_in_window);
+    if (trace[lim].last_corrupt >= bench.recoveries[recovery_index].closed) {
+      bench.fail("a word was corrupted after the flit was accepted again, so the run is too long");
+      return false;
+    }
+    if (!expect_count(bench, lim, "replays without ack progress", replays_in_window, limit)) {
+      return false;
+    }
+  }
+
+  // Expect the limited die to drop its enable first, the far die to follow the PHY, and both back
+  if (expect_retrain) {
+    DieTrace &own = trace[lim];
+    DieTrace &other = trace[far];
+    if (!(own.fall < other.fall)) {
+      bench.fail(die_text(far) + " dropped o_phy_link_en at link cycle " +
+                 std::to_string(other.fall) + ", not after " + die_text(lim) + " at " +
+                 std::to_string(own.fall));
+      return false;
+    }
+    replays_in_window = own.replays_at_fall - replays_at_start;
+    naks_in_window = own.naks_at_fall - naks_at_start;
+    printf("  %s replays on the wire from the first corrupted word to the retrain %llu, "
+           "NAKs received %llu\n",
+           die_text(lim).c_str(), (unsigned long long)replays_in_window,
+           (unsigned long long)naks_in_window);
+    printf("  %s corrupted %llu words, the last at link cycle %llu\n", die_text(lim).c_str(),
+           (unsigned long long)own.corrupted, (unsigned long long)own.last_corrupt);
+    if (own.last_corrupt < own.fall && replays_in_window < limit) {
+      bench.fail("the corruption ended before the limit was reached, so the case is too short");
+      return false;
+    }
+    if (!expect_count(bench, lim, "replays sent in full before the retrain", replays_in_window,
+                      limit)) {
+      return false;
+    }
+
+    // A corrupted word may reach the far die only while it ignores words in its quiet window
+    uint64_t phy_up = both_enabled + uint64_t(cfg.link_settle);
+    uint64_t quiet_end = phy_up + kBringupQuiet;
+    uint64_t seen = own.last_corrupt + uint64_t(cfg.delay) + 1;
+    printf("  last corrupted word reaches %s at link cycle %llu, its quiet window ends at %llu\n",
+           die_text(far).c_str(), (unsigned long long)seen, (unsigned long long)quiet_end);
+    if (own.last_corrupt > own.fall && seen + 8 > quiet_end) {
+      bench.fail("the last corrupted word reaches " + die_text(far) + " at link cycle " +
+                 std::to_string(seen) + ", too close to the end of its quiet window at " +
+                 std::to_string(quiet_end) + ", so the case corrupts the bring-up");
+      return false;
+    }
+    if (need_splits) {
+      for (int d = 0; d < kDies; d++) {
+        if (!trace[d].heads_at_fall) {
+          bench.fail(die_text(d) + " held no split message when the link dropped");
+          return false;
+        }
+      }
+      printf("  both dies held the head of a split message when the link dropped\n");
+    }
+    for (int d = 0; d < kDies; d++) {
+      DieTrace &t = trace[d];
+      printf("  %s link enable low for %llu link cycles, back on the wire at link cycle %llu\n",
+             die_text(d).c_str(), (unsigned long long)(t.rise - t.fall),
+             (unsigned long long)t.back);
+      if (t.rise - t.fall < kRetrainLow) {
+        bench.fail(die_text(d) + " held o_phy_link_en low for only " +
+                   std::to_string(t.rise - t.fall) + " link cycles in the retrain");
+        return false;
+      }
+    }
+
+    // Check what each die read while its link was down
+    for (int d = 0; d < kDies; d++) {
+      DieTrace &t = trace[d];
+      std::vector<ApbResult> reads;
+      for (size_t i = 0; i < t.reads.count; i++) {
+        ApbResult r = bench.apb_results[d][t.reads.first + i];
+        if (r.slverr || r.aborted) {
+          bench.fail(die_text(d) + " register read in the retrain ended with PSLVERR");
+          return false;
+        }
+        reads.push_back(r);
+      }
+      if (reads.front().end >= t.rise) {
+        bench.fail(die_text(d) + " STATUS read in the retrain ended at link cycle " +
+                   std::to_string(reads.front().end) + ", after the link enable rose");
+        return false;
+      }
+      if (!expect_count(bench, d, "LINK_STATE in the retrain", link_state(reads.front().rdata),
+                        MH_LINK_RETRAIN)) {
+        return false;
+      }
+      if (d != lim) continue;
+      if (reads.back().end >= t.back) {
+        bench.fail(die_text(d) + " counter reads in the retrain ended after the die was back");
+        return false;
+      }
+      if (!expect_count(bench, d, "CNT_REPLAY in the retrain", reads[1].rdata,
+                        t.reads.replays + 1) ||
+          !expect_count(bench, d, "CNT_REPLAYED_FLIT in the retrain", reads[2].rdata,
+                        t.reads.replayed_flits) ||
+          !expect_count(bench, d, "CNT_REPLAY_LIMIT in the retrain", reads[3].rdata, 1) ||
+          !expect_count(bench, d, "CNT_RETRAIN in the retrain", reads[4].rdata, 1)) {
+        return false;
+      }
+    }
+  }
+
+  // Expect every message exactly once and in order, and every credit home
+  for (int d = 0; d < kDies; d++) {
+    for (int ch = 0; ch < mh::kChannels; ch++) {
+      const mh::ChannelModel &m = bench.model[d][ch];
+      printf("  %s to %s %s: %zu sent, %zu delivered, %zu lost\n", die_text(d).c_str(),
+             die_text(1 - d).c_str(), kChannelName[ch], m.accepted(), m.delivered(), m.lost());
+      if (m.lost() != 0 || m.delivered() != m.accepted()) {
+        bench.fail(die_text(d) + " " + kChannelName[ch] + " lost or repeated messages");
+        return false;
+      }
+    }
+  }
+  if (!bench.run_cycles(300)) return false;
+  for (int d = 0; d < kDies; d++) {
+    if (!check_remote_credits(bench, d)) return false;
+  }
+
+  // Compare each die's counters with the wire and the limit rule
+  for (int d = 0; d < kDies; d++) {
+    const mh::WireMonitor &w = *bench.wire[d];
+    bool own = d == lim;
+    uint32_t status = 0, errors = 0, irq = 0;
+    uint32_t crc = 0, nak_sent = 0, nak_rcvd = 0, replay = 0, replayed = 0, timeouts = 0;
+    uint32_t retrains = 0, limits = 0, proto = 0, lost_flits = 0, lost_msg = 0, lost_str = 0;
+    if (!read_reg(bench, d, MH_REG_STATUS, status) ||
+        !read_reg(bench, d, MH_REG_ERR_STATUS, errors) ||
+        !read_reg(bench, d, MH_REG_IRQ_STATUS, irq) ||
+        !read_reg(bench, d, MH_REG_CNT_CRC_ERR, crc) ||
+        !read_reg(bench, d, MH_REG_CNT_NAK_SENT, nak_sent) ||
+        !read_reg(bench, d, MH_REG_CNT_NAK_RCVD, nak_rcvd) ||
+        !read_reg(bench, d, MH_REG_CNT_REPLAY, replay) ||
+        !read_reg(bench, d, MH_REG_CNT_REPLAYED_FLIT, replayed) ||
+        !read_reg(bench, d, MH_REG_CNT_TIMEOUT, timeouts) ||
+        !read_reg(bench, d, MH_REG_CNT_RETRAIN, retrains) ||
+        !read_reg(bench, d, MH_REG_CNT_REPLAY_LIMIT, limits) ||
+        !read_reg(bench, d, MH_REG_CNT_PROTO_ERR, proto) ||
+        !read_reg(bench, d, MH_REG_CNT_LOST_FLITS, lost_flits) ||
+        !read_reg(bench, d, MH_REG_CNT_LOST_MSG_MSG, lost_msg) ||
+        !read_reg(bench, d, MH_REG_CNT_LOST_MSG_STR, lost_str)) {
+      return false;
+    }
+    printf("  %s STATUS 0x%02x, ERR_STATUS 0x%02x, IRQ_STATUS 0x%02x\n", die_text(d).c_str(),
+           status, errors, irq);
+    printf("  %s wire: %llu replays, %llu replayed flits, %llu NAKs sent, link-enable drops "
+           "%llu, INIT restarts %llu\n",
+           die_text(d).c_str(), (unsigned long long)w.replays,
+           (unsigned long long)w.replayed_flits, (unsigned long long)w.naks,
+           (unsigned long long)bench.link_en_falls[d], (unsigned long long)bench.init_restarts[d]);
+    uint64_t retrained = expect_retrain ? 1 : 0;
+    if (!expect_count(bench, d, "LINK_STATE", link_state(status), MH_LINK_ACTIVE) ||
+        !expect_count(bench, d, "CNT_CRC_ERR", crc, bench.crc_bad_received[d]) ||
+        !expect_count(bench, d, "CNT_NAK_SENT", nak_sent, w.naks) ||
+        !expect_count(bench, d, "CNT_NAK_RCVD", nak_rcvd, bench.nak_received[d]) ||
+        !expect_count(bench, d, "CNT_REPLAYED_FLIT", replayed, w.replayed_flits) ||
+        !expect_count(bench, d, "CNT_RETRAIN", retrains, retrained) ||
+        !expect_count(bench, d, "link-enable drops", bench.link_en_falls[d], retrained) ||
+        !expect_count(bench, d, "INIT restarts", bench.init_restarts[d], 0) ||
+        !expect_count(bench, d, "CNT_REPLAY_LIMIT", limits, own ? retrained : 0) ||
+        !expect_count(bench, d, "ERR_STATUS.REPLAY_LIMIT",
+                      (errors & MH_ERR_REPLAY_LIMIT_MASK) != 0, own ? retrained : 0) ||
+        !expect_count(bench, d, "ERR_STATUS.CRC", (errors & MH_ERR_CRC_MASK) != 0,
+                      bench.crc_bad_received[d] > 0) ||
+        !expect_count(bench, d, "IRQ_STATUS.ERR", (irq & MH_IRQ_ERR_MASK) != 0, errors != 0) ||
+        !expect_count(bench, d, "CNT_PROTO_ERR", proto, 0) ||
+        !expect_count(bench, d, "CNT_LOST_FLITS", lost_flits, 0) ||
+        !expect_count(bench, d, "CNT_LOST_MSG_MSG", lost_msg, 0) ||
+        !expect_count(bench, d, "CNT_LOST_MSG_STR", lost_str, 0)) {
+      return false;
+    }
+
+    // Count the limit replay, which sent only its NUL, and allow for a bring-up replay with
+    // nothing to resend, which the wire cannot show
+    uint64_t expected = w.replays + (own ? retrained : 0);
+    if (expect_retrain && trace[d].empty_bringup_replay && (replay == expected + 1)) {
+      printf("  %s CNT_REPLAY %u counts a bring-up replay with no flit to resend\n",
+             die_text(d).c_str(), replay);
+      expected++;
+    }
+    if (!expect_count(bench, d, "CNT_REPLAY", replay, expected)) return false;
+
+    // Every NAK or timeout replay of the window counts towards the limit, the last one included
+    if (own) {
+      uint64_t counted = replays_in_window + retrained;
+      if (naks_in_window > counted) {
+        bench.fail(die_text(d) + " received more NAKs than it replayed in the window");
+        return false;
+      }
+      if (!expect_count(bench, d, "CNT_TIMEOUT", timeouts, counted - naks_in_window)) return false;
+    }
+  }
+  return true;
+}
+
+}  // namespace tb
