@@ -239,6 +239,10 @@ Link protocol
        no retrain
      - ``top_replay_limit_short_7_8``
      - none, checked by the test
+   * - Replay limit exceeded again by the first NAK replay after the bring-up,
+       with no flit accepted since the count began
+     - ``top_replay_limit_carry_7_8``
+     - none, checked by the test
    * - Reserved fmt and an ack outside the window
      - ``unit_retry``
      - ``c_reserved_fmt``, ``c_ack_error``
@@ -287,29 +291,39 @@ its NUL. The limited die must drop its enable first and the far die must
 follow on the PHY link drop. Each enable must stay low for at least 64 link
 cycles, and each die must read LINK_STATE as RETRAIN meanwhile. While the link
 is down, the limited die must read CNT_REPLAY one above the replays on the
-wire, CNT_REPLAYED_FLIT equal to the replayed flits on the wire, and
-CNT_REPLAY_LIMIT and CNT_RETRAIN as 1. With split messages, both dies must
+wire for each limit retrain so far, CNT_REPLAYED_FLIT equal to the replayed
+flits on the wire, and CNT_REPLAY_LIMIT and CNT_RETRAIN equal to the limit
+retrains so far. With split messages, both dies must
 hold the head of a message whose tail has not arrived when the link drops.
 
 Neither die is reset, so neither bring-up is fresh. After the link is back
 and the traffic has drained, every message must have arrived once and in
 order and every remote credit must be home. Each die must then count one
-retrain and one link-enable drop, and only the limited die must count the
-limit in CNT_REPLAY_LIMIT and ERR_STATUS.REPLAY_LIMIT. CNT_TIMEOUT of the
-limited die must equal the limit plus one, less the NAKs that it received
-from the first corrupted word to the drop. CNT_CRC_ERR, CNT_NAK_SENT,
-CNT_NAK_RCVD, CNT_REPLAY and CNT_REPLAYED_FLIT must match the wire, and no
+retrain and one link-enable drop per limit retrain, and only the limited die must count the
+limit in CNT_REPLAY_LIMIT and ERR_STATUS.REPLAY_LIMIT. CNT_REPLAY of the
+limited die must exceed the replays on the wire by one for each limit retrain,
+and its CNT_TIMEOUT must equal CNT_REPLAY less one bring-up replay per retrain
+and less the NAKs that it received. CNT_CRC_ERR, CNT_NAK_SENT, CNT_NAK_RCVD,
+CNT_REPLAY of the far die and CNT_REPLAYED_FLIT must match the wire, and no
 flit, message or protocol error may be counted.
 
 A corruption run must cover the first flit of the last replay that is sent
-in full, and its last word must reach the far die inside the quiet window of
-the bring-up after the retrain. The test fails when either does not hold, so
+in full. In a case with one retrain, its last word must also reach the far
+die inside the quiet window of the bring-up after the retrain. The test fails when either does not hold, so
 adjust the count when you change the traffic, the timeout or the PHY delay.
 
 ``top_replay_limit_short_7_8`` sets REPLAY_LIMIT to 3 and corrupts the first
 flits of the first two replays, so the third replay goes through. It expects
 exactly three replays without ack progress, and no retrain, no link-enable
 drop and no CNT_REPLAY_LIMIT count on either die.
+
+``top_replay_limit_carry_7_8`` repeats ``top_replay_limit_7_8`` and also
+corrupts the first flits of die A's bring-up replay. Die B has then accepted
+nothing since the count began, and the bring-up replay does not advance the
+ack, so the NAK replay that follows is over the limit. The test expects it to
+send only its NUL and to start a second retrain, so that each die counts two
+retrains and die A counts two limit hits. It fails when die B accepts the
+flit again before the second retrain.
 
 The specification does not say whether a bring-up replay with no flit to
 resend starts, so CNT_REPLAY of a die in that position may read one above

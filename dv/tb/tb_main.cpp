@@ -920,7 +920,7 @@ int main(int argc, char **argv) {
       "split_both",    "probe_senders", "retrain_cause", "retrain_die",   "retrain_after",
       "reset_accesses", "phy_hold",      "sweep",         "active_at_reset", "ll_enable_a",
       "ll_enable_b",   "min_lowlat",    "min_behind",    "target_die",      "clear_after",
-      "delays",        "limit_die",     "replay_limit",  "replay_timeout",  "expect_retrain",
+      "delays",        "limit_die",     "replay_limit",  "replay_timeout",  "limit_retrains",
       "corrupt_run_a", "corrupt_run_b", "corrupt_both_after"};
   for (const auto &item : cf.items) {
     bool known = item.first.find('.') != std::string::npos;

@@ -2,6 +2,7 @@
 
 #include <cstdio>
 #include <iterator>
+#include <sstream>
 #include <string>
 #include <vector>
 
@@ -53,19 +54,24 @@ struct FallReads {
   uint64_t replayed_flits = 0;
 };
 
-// What the bench saw of one die from the start of the corruption on
-struct DieTrace {
-  bool enable = true;
+// One link-enable drop of one die and the bring-up after it
+struct Drop {
   uint64_t fall = kNever;
   uint64_t rise = kNever;
+  uint64_t back = kNever;
   uint64_t inits_at_fall = 0;
   uint64_t replays_at_fall = 0;
-  uint64_t naks_at_fall = 0;
+  uint64_t replays_at_back = 0;
   bool heads_at_fall = false;
   bool reads_queued = false;
   FallReads reads;
-  uint64_t back = kNever;
-  bool empty_bringup_replay = false;
+};
+
+// What the bench saw of one die from the start of the corruption on
+struct DieTrace {
+  bool enable = true;
+  std::vector<Drop> drops;
+  uint64_t empty_bringups = 0;
   uint64_t corrupted = 0;
   uint64_t last_corrupt = 0;
 };
@@ -75,28 +81,35 @@ const uint32_t kFallRegs[] = {MH_REG_STATUS, MH_REG_CNT_REPLAY, MH_REG_CNT_REPLA
 
 }  // namespace
 
-// Turn "corrupt_run_a = first count" into word indices of the die's own corruption list
+// Turn "corrupt_run_a = first count [first count ...]" into word indices of the die's own list
 bool corrupt_runs(const CaseFile &cf, BenchConfig &cfg) {
   for (int d = 0; d < kDies; d++) {
     std::string key = std::string("corrupt_run_") + (d == 0 ? "a" : "b");
     if (!cf.has(key)) continue;
+    std::stringstream in(cf.get(key));
     unsigned long long first = 0, count = 0;
-    if (sscanf(cf.get(key).c_str(), "%llu %llu", &first, &count) != 2 || first == 0) {
-      printf("bad %s line, expected the first word index (from 1) and a count\n", key.c_str());
+    int runs = 0;
+    while (in >> first >> count) {
+      if (first == 0) break;
+      for (unsigned long long i = 0; i < count; i++) cfg.corrupt_words[d].push_back(first + i);
+      runs++;
+    }
+    if (runs == 0 || !in.eof()) {
+      printf("bad %s line, expected pairs of a first word index (from 1) and a count\n",
+             key.c_str());
       return false;
     }
-    for (unsigned long long i = 0; i < count; i++) cfg.corrupt_words[d].push_back(first + i);
   }
   return true;
 }
 
-// Drive one die past its replay limit, or just short of it, and check the retrain and counters
+// Drive one die past its replay limit, or just short of it, and check the retrains and counters
 bool test_replay_limit(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
   int lim = cf.get("limit_die", "a") == "b" ? 1 : 0;
   int far = 1 - lim;
   uint32_t limit = uint32_t(cf.number("replay_limit", MH_REPLAY_LIMIT_RESET));
   uint32_t timeout = uint32_t(cf.number("replay_timeout", MH_REPLAY_TIMEOUT_RESET));
-  bool expect_retrain = cf.number("expect_retrain", 1) != 0;
+  size_t retrains = size_t(cf.number("limit_retrains", 1));
   bool both_ways = cf.has("corrupt_both_after");
   bool need_splits = cf.number("split_both", 0) != 0;
   if (!both_ways && cfg.corrupt_words[lim].empty()) {
@@ -153,7 +166,7 @@ bool test_replay_limit(const CaseFile &cf, const BenchConfig &cfg, Bench &bench)
   // Follow both dies cycle by cycle until the link is back, or the recovery has closed
   DieTrace trace[kDies];
   uint64_t corrupted_before[kDies] = {bench.words_corrupted[0], bench.words_corrupted[1]};
-  uint64_t both_enabled = kNever;
+  std::vector<uint64_t> both_enabled;
   uint64_t replays_at_close = kNever;
   uint64_t naks_at_close = 0;
   uint64_t replays_seen = replays_at_start;
@@ -172,46 +185,52 @@ bool test_replay_limit(const CaseFile &cf, const BenchConfig &cfg, Bench &bench)
         t.last_corrupt = now;
       }
       bool enable = bench.phy_link_en(d);
-      if (t.enable && !enable && t.fall == kNever) {
-        t.fall = now;
-        t.inits_at_fall = bench.wire[d]->init_words;
-        t.replays_at_fall = bench.wire[d]->replays;
-        t.naks_at_fall = bench.nak_received[d];
-        t.heads_at_fall = any_head_open(*bench.received[d]);
+      if (t.enable && !enable) {
+        Drop drop;
+        drop.fall = now;
+        drop.inits_at_fall = bench.wire[d]->init_words;
+        drop.replays_at_fall = bench.wire[d]->replays;
+        drop.heads_at_fall = any_head_open(*bench.received[d]);
+        t.drops.push_back(drop);
         printf("  %s o_phy_link_en falls at link cycle %llu\n", die_text(d).c_str(),
                (unsigned long long)now);
         if (both_ways) bench.set_corrupt_rate(0.0);
       }
-      if (!t.enable && enable && t.fall != kNever && t.rise == kNever) {
-        t.rise = now;
+      if (!t.enable && enable && !t.drops.empty() && t.drops.back().rise == kNever) {
+        t.drops.back().rise = now;
         printf("  %s o_phy_link_en rises at link cycle %llu\n", die_text(d).c_str(),
                (unsigned long long)now);
       }
       t.enable = enable;
+      if (t.drops.empty()) continue;
 
       // Read STATUS and the replay counters while the link is down
-      if (t.fall != kNever && !t.reads_queued && now >= t.fall + kReadDelay) {
-        t.reads_queued = true;
-        t.reads.first = bench.apb_results[d].size();
-        t.reads.count = d == lim ? std::size(kFallRegs) : 1;
-        t.reads.replays = bench.wire[d]->replays;
-        t.reads.replayed_flits = bench.wire[d]->replayed_flits;
-        for (size_t i = 0; i < t.reads.count; i++) bench.apb_queue(d, false, kFallRegs[i], 0);
+      Drop &drop = t.drops.back();
+      if (!drop.reads_queued && now >= drop.fall + kReadDelay) {
+        drop.reads_queued = true;
+        drop.reads.first = bench.apb_results[d].size();
+        drop.reads.count = d == lim ? std::size(kFallRegs) : 1;
+        drop.reads.replays = bench.wire[d]->replays;
+        drop.reads.replayed_flits = bench.wire[d]->replayed_flits;
+        for (size_t i = 0; i < drop.reads.count; i++) bench.apb_queue(d, false, kFallRegs[i], 0);
       }
 
       // Note the first word after the bring-up, which ends the retrain on the wire
-      if (t.fall != kNever && t.back == kNever && bench.wire[d]->init_words > t.inits_at_fall &&
+      if (drop.back == kNever && bench.wire[d]->init_words > drop.inits_at_fall &&
           !bench.wire[d]->bringing_up) {
-        t.back = now;
+        drop.back = now;
+        drop.replays_at_back = bench.wire[d]->replays;
       }
     }
 
-    // Note when both enables are up again and what each die still has to replay
-    if (both_enabled == kNever && trace[0].rise != kNever && trace[1].rise != kNever &&
+    // Note when both enables are up again and whether a die has nothing to replay
+    size_t k = both_enabled.size();
+    if (trace[0].drops.size() > k && trace[1].drops.size() > k &&
+        trace[0].drops[k].rise != kNever && trace[1].drops[k].rise != kNever &&
         bench.phy_link_en(0) && bench.phy_link_en(1)) {
-      both_enabled = now;
+      both_enabled.push_back(now);
       for (int d = 0; d < kDies; d++) {
-        trace[d].empty_bringup_replay = bench.received[1 - d]->exp() == bench.wire[d]->next_seq();
+        if (bench.received[1 - d]->exp() == bench.wire[d]->next_seq()) trace[d].empty_bringups++;
       }
     }
     const Recovery &r = bench.recoveries[recovery_index];
@@ -221,12 +240,32 @@ bool test_replay_limit(const CaseFile &cf, const BenchConfig &cfg, Bench &bench)
       printf("  %s flit seq %d accepted again by link cycle %llu\n", die_text(lim).c_str(), r.seq,
              (unsigned long long)r.closed);
     }
-    if (expect_retrain) return trace[0].back != kNever && trace[1].back != kNever;
-    return replays_at_close != kNever || trace[0].fall != kNever || trace[1].fall != kNever;
+    if (retrains == 0) {
+      return replays_at_close != kNever || !trace[0].drops.empty() || !trace[1].drops.empty();
+    }
+    if (replays_at_close != kNever && trace[lim].drops.size() < retrains) return true;
+    for (int d = 0; d < kDies; d++) {
+      if (trace[d].drops.size() < retrains || trace[d].drops[retrains - 1].back == kNever) {
+        return false;
+      }
+    }
+    return true;
   };
-  const char *what = expect_retrain ? "the retrain and the link to come back"
-                                    : "the corrupted flit to be accepted again";
+  const char *what = retrains > 0 ? "the retrains and the link to come back"
+                                  : "the corrupted flit to be accepted again";
   if (!bench.run_until(follow, uint64_t(cf.number("wait_limit", 20000)), what)) return false;
+
+  // Fail at once when the far die accepts the flit before every expected retrain
+  if (trace[lim].drops.size() < retrains) {
+    printf("  %s replays began on the wire at link cycles%s\n", die_text(lim).c_str(),
+           replay_cycles.c_str());
+    bench.fail(die_text(far) + " accepted seq " +
+               std::to_string(bench.recoveries[recovery_index].seq) + " from " + die_text(lim) +
+               " again at link cycle " + std::to_string(bench.recoveries[recovery_index].closed) +
+               " after " + std::to_string(trace[lim].drops.size()) + " of " +
+               std::to_string(retrains) + " limit retrains");
+    return false;
+  }
 
   // Keep the traffic going, then drain while still following the dies
   uint64_t cycles = uint64_t(cf.number("cycles", 3000));
@@ -238,115 +277,114 @@ bool test_replay_limit(const CaseFile &cf, const BenchConfig &cfg, Bench &bench)
   bench.stop_traffic();
   if (!bench.drain(uint64_t(cf.number("drain", 20000)))) return false;
   if (!bench.run_cycles(1000)) return false;
-
   printf("  %s replays began on the wire at link cycles%s\n", die_text(lim).c_str(),
          replay_cycles.c_str());
-
-  // Expect no retrain at all when the replays stop short of the limit
-  uint64_t replays_in_window = 0;
-  uint64_t naks_in_window = 0;
-  if (!expect_retrain) {
-    for (int d = 0; d < kDies; d++) {
-      if (trace[d].fall != kNever) {
-        bench.fail(die_text(d) + " dropped o_phy_link_en at link cycle " +
-                   std::to_string(trace[d].fall) + " although the replays stopped at the limit");
-        return false;
-      }
-    }
-    if (replays_at_close == kNever) {
-      bench.fail("the corrupted flit was never accepted again");
-      return false;
-    }
-    replays_in_window = replays_at_close - replays_at_start;
-    naks_in_window = naks_at_close - naks_at_start;
-    printf("  %s corrupted %llu words, the last at link cycle %llu\n", die_text(lim).c_str(),
-           (unsigned long long)trace[lim].corrupted, (unsigned long long)trace[lim].last_corrupt);
-    printf("  %s replays from the first corrupted word until the flit was accepted %llu, "
-           "NAKs received %llu\n",
-           die_text(lim).c_str(), (unsigned long long)replays_in_window,
-           (unsigned long long)naks_in_window);
-    if (trace[lim].last_corrupt >= bench.recoveries[recovery_index].closed) {
-      bench.fail("a word was corrupted after the flit was accepted again, so the run is too long");
-      return false;
-    }
-    if (!expect_count(bench, lim, "replays without ack progress", replays_in_window, limit)) {
+  printf("  %s corrupted %llu words, the last at link cycle %llu\n", die_text(lim).c_str(),
+         (unsigned long long)trace[lim].corrupted, (unsigned long long)trace[lim].last_corrupt);
+  for (int d = 0; d < kDies; d++) {
+    if (!expect_count(bench, d, "link-enable drops seen", trace[d].drops.size(), retrains)) {
       return false;
     }
   }
 
-  // Expect the limited die to drop its enable first, the far die to follow the PHY, and both back
-  if (expect_retrain) {
-    DieTrace &own = trace[lim];
-    DieTrace &other = trace[far];
+  // Expect no retrain when the replays stop at the limit, and exactly that many replays
+  if (retrains == 0) {
+    if (replays_at_close == kNever) {
+      bench.fail("the corrupted flit was never accepted again");
+      return false;
+    }
+    uint64_t replays = replays_at_close - replays_at_start;
+    printf("  %s replays from the first corrupted word until the flit was accepted %llu, "
+           "NAKs received %llu\n",
+           die_text(lim).c_str(), (unsigned long long)replays,
+           (unsigned long long)(naks_at_close - naks_at_start));
+    if (trace[lim].last_corrupt >= bench.recoveries[recovery_index].closed) {
+      bench.fail("a word was corrupted after the flit was accepted again, so the run is too long");
+      return false;
+    }
+    if (!expect_count(bench, lim, "replays without ack progress", replays, limit)) return false;
+  }
+
+  // Expect the limited die to drop its enable first in every retrain, the far die to follow on
+  // the PHY link drop, and the limit replay to send nothing but its NUL
+  for (size_t k = 0; k < retrains; k++) {
+    const Drop &own = trace[lim].drops[k];
+    const Drop &other = trace[far].drops[k];
+    printf("  retrain %zu\n", k + 1);
     if (!(own.fall < other.fall)) {
       bench.fail(die_text(far) + " dropped o_phy_link_en at link cycle " +
                  std::to_string(other.fall) + ", not after " + die_text(lim) + " at " +
                  std::to_string(own.fall));
       return false;
     }
-    replays_in_window = own.replays_at_fall - replays_at_start;
-    naks_in_window = own.naks_at_fall - naks_at_start;
-    printf("  %s replays on the wire from the first corrupted word to the retrain %llu, "
-           "NAKs received %llu\n",
-           die_text(lim).c_str(), (unsigned long long)replays_in_window,
-           (unsigned long long)naks_in_window);
-    printf("  %s corrupted %llu words, the last at link cycle %llu\n", die_text(lim).c_str(),
-           (unsigned long long)own.corrupted, (unsigned long long)own.last_corrupt);
-    if (own.last_corrupt < own.fall && replays_in_window < limit) {
-      bench.fail("the corruption ended before the limit was reached, so the case is too short");
-      return false;
+    if (k == 0) {
+      uint64_t replays = own.replays_at_fall - replays_at_start;
+      if (own.fall > trace[lim].last_corrupt && replays < limit) {
+        bench.fail("the corruption ended before the limit was reached, so the case is too short");
+        return false;
+      }
+      if (!expect_count(bench, lim, "replays sent in full before the retrain", replays, limit)) {
+        return false;
+      }
+    } else {
+      // The count towards the limit has not been cleared, because the far die accepted nothing,
+      // so the first NAK or timeout replay after the bring-up replay must retrain at once
+      uint64_t replays = own.replays_at_fall - trace[lim].drops[k - 1].replays_at_back;
+      if (!expect_count(bench, lim, "replays sent in full after the bring-up", replays, 1)) {
+        return false;
+      }
     }
-    if (!expect_count(bench, lim, "replays sent in full before the retrain", replays_in_window,
-                      limit)) {
-      return false;
+    for (int d = 0; d < kDies; d++) {
+      const Drop &drop = trace[d].drops[k];
+      printf("  %s link enable low for %llu link cycles, back on the wire at link cycle %llu\n",
+             die_text(d).c_str(), (unsigned long long)(drop.rise - drop.fall),
+             (unsigned long long)drop.back);
+      if (drop.rise - drop.fall < kRetrainLow) {
+        bench.fail(die_text(d) + " held o_phy_link_en low for only " +
+                   std::to_string(drop.rise - drop.fall) + " link cycles in the retrain");
+        return false;
+      }
     }
+  }
 
-    // A corrupted word may reach the far die only while it ignores words in its quiet window
-    uint64_t phy_up = both_enabled + uint64_t(cfg.link_settle);
+  // A corrupted word may reach the far die after a single retrain only in its quiet window
+  if (retrains == 1) {
+    uint64_t phy_up = both_enabled.front() + uint64_t(cfg.link_settle);
     uint64_t quiet_end = phy_up + kBringupQuiet;
-    uint64_t seen = own.last_corrupt + uint64_t(cfg.delay) + 1;
+    uint64_t seen = trace[lim].last_corrupt + uint64_t(cfg.delay) + 1;
     printf("  last corrupted word reaches %s at link cycle %llu, its quiet window ends at %llu\n",
            die_text(far).c_str(), (unsigned long long)seen, (unsigned long long)quiet_end);
-    if (own.last_corrupt > own.fall && seen + 8 > quiet_end) {
+    if (trace[lim].last_corrupt > trace[lim].drops.front().fall && seen + 8 > quiet_end) {
       bench.fail("the last corrupted word reaches " + die_text(far) + " at link cycle " +
                  std::to_string(seen) + ", too close to the end of its quiet window at " +
                  std::to_string(quiet_end) + ", so the case corrupts the bring-up");
       return false;
     }
-    if (need_splits) {
-      for (int d = 0; d < kDies; d++) {
-        if (!trace[d].heads_at_fall) {
-          bench.fail(die_text(d) + " held no split message when the link dropped");
-          return false;
-        }
-      }
-      printf("  both dies held the head of a split message when the link dropped\n");
-    }
+  }
+  if (need_splits && retrains > 0) {
     for (int d = 0; d < kDies; d++) {
-      DieTrace &t = trace[d];
-      printf("  %s link enable low for %llu link cycles, back on the wire at link cycle %llu\n",
-             die_text(d).c_str(), (unsigned long long)(t.rise - t.fall),
-             (unsigned long long)t.back);
-      if (t.rise - t.fall < kRetrainLow) {
-        bench.fail(die_text(d) + " held o_phy_link_en low for only " +
-                   std::to_string(t.rise - t.fall) + " link cycles in the retrain");
+      if (!trace[d].drops.front().heads_at_fall) {
+        bench.fail(die_text(d) + " held no split message when the link dropped");
         return false;
       }
     }
+    printf("  both dies held the head of a split message when the link dropped\n");
+  }
 
-    // Check what each die read while its link was down
+  // Check what each die read while its link was down
+  for (size_t k = 0; k < retrains; k++) {
     for (int d = 0; d < kDies; d++) {
-      DieTrace &t = trace[d];
+      const Drop &drop = trace[d].drops[k];
       std::vector<ApbResult> reads;
-      for (size_t i = 0; i < t.reads.count; i++) {
-        ApbResult r = bench.apb_results[d][t.reads.first + i];
+      for (size_t i = 0; i < drop.reads.count; i++) {
+        ApbResult r = bench.apb_results[d][drop.reads.first + i];
         if (r.slverr || r.aborted) {
           bench.fail(die_text(d) + " register read in the retrain ended with PSLVERR");
           return false;
         }
         reads.push_back(r);
       }
-      if (reads.front().end >= t.rise) {
+      if (reads.front().end >= drop.rise) {
         bench.fail(die_text(d) + " STATUS read in the retrain ended at link cycle " +
                    std::to_string(reads.front().end) + ", after the link enable rose");
         return false;
@@ -356,16 +394,16 @@ bool test_replay_limit(const CaseFile &cf, const BenchConfig &cfg, Bench &bench)
         return false;
       }
       if (d != lim) continue;
-      if (reads.back().end >= t.back) {
+      if (reads.back().end >= drop.back) {
         bench.fail(die_text(d) + " counter reads in the retrain ended after the die was back");
         return false;
       }
       if (!expect_count(bench, d, "CNT_REPLAY in the retrain", reads[1].rdata,
-                        t.reads.replays + 1) ||
+                        drop.reads.replays + k + 1) ||
           !expect_count(bench, d, "CNT_REPLAYED_FLIT in the retrain", reads[2].rdata,
-                        t.reads.replayed_flits) ||
-          !expect_count(bench, d, "CNT_REPLAY_LIMIT in the retrain", reads[3].rdata, 1) ||
-          !expect_count(bench, d, "CNT_RETRAIN in the retrain", reads[4].rdata, 1)) {
+                        drop.reads.replayed_flits) ||
+          !expect_count(bench, d, "CNT_REPLAY_LIMIT in the retrain", reads[3].rdata, k + 1) ||
+          !expect_count(bench, d, "CNT_RETRAIN in the retrain", reads[4].rdata, k + 1)) {
         return false;
       }
     }
@@ -394,7 +432,7 @@ bool test_replay_limit(const CaseFile &cf, const BenchConfig &cfg, Bench &bench)
     bool own = d == lim;
     uint32_t status = 0, errors = 0, irq = 0;
     uint32_t crc = 0, nak_sent = 0, nak_rcvd = 0, replay = 0, replayed = 0, timeouts = 0;
-    uint32_t retrains = 0, limits = 0, proto = 0, lost_flits = 0, lost_msg = 0, lost_str = 0;
+    uint32_t retrain_count = 0, limits = 0, proto = 0, lost_flits = 0, lost_msg = 0, lost_str = 0;
     if (!read_reg(bench, d, MH_REG_STATUS, status) ||
         !read_reg(bench, d, MH_REG_ERR_STATUS, errors) ||
         !read_reg(bench, d, MH_REG_IRQ_STATUS, irq) ||
@@ -404,7 +442,7 @@ bool test_replay_limit(const CaseFile &cf, const BenchConfig &cfg, Bench &bench)
         !read_reg(bench, d, MH_REG_CNT_REPLAY, replay) ||
         !read_reg(bench, d, MH_REG_CNT_REPLAYED_FLIT, replayed) ||
         !read_reg(bench, d, MH_REG_CNT_TIMEOUT, timeouts) ||
-        !read_reg(bench, d, MH_REG_CNT_RETRAIN, retrains) ||
+        !read_reg(bench, d, MH_REG_CNT_RETRAIN, retrain_count) ||
         !read_reg(bench, d, MH_REG_CNT_REPLAY_LIMIT, limits) ||
         !read_reg(bench, d, MH_REG_CNT_PROTO_ERR, proto) ||
         !read_reg(bench, d, MH_REG_CNT_LOST_FLITS, lost_flits) ||
@@ -419,18 +457,17 @@ bool test_replay_limit(const CaseFile &cf, const BenchConfig &cfg, Bench &bench)
            die_text(d).c_str(), (unsigned long long)w.replays,
            (unsigned long long)w.replayed_flits, (unsigned long long)w.naks,
            (unsigned long long)bench.link_en_falls[d], (unsigned long long)bench.init_restarts[d]);
-    uint64_t retrained = expect_retrain ? 1 : 0;
     if (!expect_count(bench, d, "LINK_STATE", link_state(status), MH_LINK_ACTIVE) ||
         !expect_count(bench, d, "CNT_CRC_ERR", crc, bench.crc_bad_received[d]) ||
         !expect_count(bench, d, "CNT_NAK_SENT", nak_sent, w.naks) ||
         !expect_count(bench, d, "CNT_NAK_RCVD", nak_rcvd, bench.nak_received[d]) ||
         !expect_count(bench, d, "CNT_REPLAYED_FLIT", replayed, w.replayed_flits) ||
-        !expect_count(bench, d, "CNT_RETRAIN", retrains, retrained) ||
-        !expect_count(bench, d, "link-enable drops", bench.link_en_falls[d], retrained) ||
+        !expect_count(bench, d, "CNT_RETRAIN", retrain_count, retrains) ||
+        !expect_count(bench, d, "link-enable drops", bench.link_en_falls[d], retrains) ||
         !expect_count(bench, d, "INIT restarts", bench.init_restarts[d], 0) ||
-        !expect_count(bench, d, "CNT_REPLAY_LIMIT", limits, own ? retrained : 0) ||
+        !expect_count(bench, d, "CNT_REPLAY_LIMIT", limits, own ? retrains : 0) ||
         !expect_count(bench, d, "ERR_STATUS.REPLAY_LIMIT",
-                      (errors & MH_ERR_REPLAY_LIMIT_MASK) != 0, own ? retrained : 0) ||
+                      (errors & MH_ERR_REPLAY_LIMIT_MASK) != 0, own && retrains > 0) ||
         !expect_count(bench, d, "ERR_STATUS.CRC", (errors & MH_ERR_CRC_MASK) != 0,
                       bench.crc_bad_received[d] > 0) ||
         !expect_count(bench, d, "IRQ_STATUS.ERR", (irq & MH_IRQ_ERR_MASK) != 0, errors != 0) ||
@@ -441,24 +478,30 @@ bool test_replay_limit(const CaseFile &cf, const BenchConfig &cfg, Bench &bench)
       return false;
     }
 
-    // Count the limit replay, which sent only its NUL, and allow for a bring-up replay with
+    // Count each limit replay, which sent only its NUL, and allow for bring-up replays with
     // nothing to resend, which the wire cannot show
-    uint64_t expected = w.replays + (own ? retrained : 0);
-    if (expect_retrain && trace[d].empty_bringup_replay && (replay == expected + 1)) {
-      printf("  %s CNT_REPLAY %u counts a bring-up replay with no flit to resend\n",
-             die_text(d).c_str(), replay);
-      expected++;
+    uint64_t expected = w.replays + (own ? retrains : 0);
+    uint64_t unseen = replay > expected ? replay - expected : 0;
+    if (unseen > 0 && unseen <= trace[d].empty_bringups) {
+      printf("  %s CNT_REPLAY %u counts %llu bring-up replays with no flit to resend\n",
+             die_text(d).c_str(), replay, (unsigned long long)unseen);
+      expected = replay;
     }
     if (!expect_count(bench, d, "CNT_REPLAY", replay, expected)) return false;
 
-    // Every NAK or timeout replay of the window counts towards the limit, the last one included
+    // Every replay of the limited die is a bring-up, NAK or timeout replay
     if (own) {
-      uint64_t counted = replays_in_window + retrained;
-      if (naks_in_window > counted) {
-        bench.fail(die_text(d) + " received more NAKs than it replayed in the window");
+      if (trace[d].empty_bringups > 0) {
+        bench.fail(die_text(d) + " had nothing to replay after a retrain, so its timeouts "
+                   "cannot be told from the wire");
         return false;
       }
-      if (!expect_count(bench, d, "CNT_TIMEOUT", timeouts, counted - naks_in_window)) return false;
+      uint64_t others = retrains + bench.nak_received[d];
+      if (others > expected) {
+        bench.fail(die_text(d) + " received more NAKs than it replayed");
+        return false;
+      }
+      if (!expect_count(bench, d, "CNT_TIMEOUT", timeouts, expected - others)) return false;
     }
   }
   return true;
