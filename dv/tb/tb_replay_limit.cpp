@@ -62,6 +62,9 @@ struct Drop {
   uint64_t inits_at_fall = 0;
   uint64_t replays_at_fall = 0;
   uint64_t replays_at_back = 0;
+  uint64_t flits_at_back = 0;
+  bool first_flit_seen = false;
+  bool bringup_replayed = false;
   bool heads_at_fall = false;
   bool reads_queued = false;
   FallReads reads;
@@ -220,6 +223,17 @@ bool test_replay_limit(const CaseFile &cf, const BenchConfig &cfg, Bench &bench)
           !bench.wire[d]->bringing_up) {
         drop.back = now;
         drop.replays_at_back = bench.wire[d]->replays;
+        drop.flits_at_back = bench.wire[d]->new_flits;
+      }
+
+      // Note whether the first flit after the bring-up is a replayed one
+      if (drop.back != kNever && !drop.first_flit_seen) {
+        if (bench.wire[d]->replays > drop.replays_at_back) {
+          drop.first_flit_seen = true;
+          drop.bringup_replayed = true;
+        } else if (bench.wire[d]->new_flits > drop.flits_at_back) {
+          drop.first_flit_seen = true;
+        }
       }
     }
 
@@ -327,10 +341,17 @@ bool test_replay_limit(const CaseFile &cf, const BenchConfig &cfg, Bench &bench)
         return false;
       }
     } else {
-      // The count towards the limit has not been cleared, because the far die accepted nothing,
-      // so the first NAK or timeout replay after the bring-up replay must retrain at once
-      uint64_t replays = own.replays_at_fall - trace[lim].drops[k - 1].replays_at_back;
-      if (!expect_count(bench, lim, "replays sent in full after the bring-up", replays, 1)) {
+      // Expect the bring-up replay and then exactly the limit in full, since the bring-up replay
+      // request clears the count although the far die has accepted nothing
+      const Drop &before = trace[lim].drops[k - 1];
+      if (!before.bringup_replayed) {
+        bench.fail(die_text(lim) + " sent a new flit before any replay after the bring-up at " +
+                   "link cycle " + std::to_string(before.back));
+        return false;
+      }
+      uint64_t replays = own.replays_at_fall - before.replays_at_back - 1;
+      if (!expect_count(bench, lim, "replays sent in full after the bring-up replay", replays,
+                        limit)) {
         return false;
       }
     }
