@@ -562,6 +562,7 @@ void Bench::inject_word(int die, const uint8_t bytes[mh::kFlitBytes]) {
 // Pick the words to corrupt: at a rate, by index, or aimed at a chosen kind of word
 bool Bench::corrupt_word(int d, const mh::Flit &f, bool new_flit) {
   if (cfg_.corrupt_rate > 0.0 && uniform() < cfg_.corrupt_rate) return true;
+  if (corrupt_all_[d]) return true;
   const std::vector<uint64_t> &chosen = cfg_.corrupt_words[d];
   if (std::find(chosen.begin(), chosen.end(), words_sent_[d]) != chosen.end()) return true;
 

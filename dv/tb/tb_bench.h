@@ -210,6 +210,7 @@ class Bench {
   void stop_traffic();
   void drop_link(bool down) { phy_drop_ = down; }
   void set_corrupt_rate(double rate) { cfg_.corrupt_rate = rate; }
+  void corrupt_every_word(int die, bool on) { corrupt_all_[die] = on; }
   void aim_at_naks(int count) { cfg_.corrupt_naks += count; }
   void aim_at_new_flit(int die) { aim_new_[die]++; }
   void inject_word(int die, const uint8_t bytes[mh::kFlitBytes]);
@@ -327,6 +328,7 @@ class Bench {
   bool phy_drop_ = false;
   uint64_t phy_down_at_ = 0;
   int aim_new_[kDies] = {0, 0};
+  bool corrupt_all_[kDies] = {false, false};
   bool link_en_pre_[kDies] = {false, false};
   bool link_en_steady_[kDies] = {false, false};
   bool last_word_init_[kDies] = {true, true};

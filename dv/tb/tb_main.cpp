@@ -921,7 +921,7 @@ int main(int argc, char **argv) {
       "reset_accesses", "phy_hold",      "sweep",         "active_at_reset", "ll_enable_a",
       "ll_enable_b",   "min_lowlat",    "min_behind",    "target_die",      "clear_after",
       "delays",        "limit_die",     "replay_limit",  "replay_timeout",  "limit_retrains",
-      "corrupt_run_a", "corrupt_run_b", "corrupt_both_after"};
+      "corrupt_run_a", "corrupt_run_b", "corrupt_both_after", "bringup_corrupt_replays"};
   for (const auto &item : cf.items) {
     bool known = item.first.find('.') != std::string::npos;
     for (const char *key : kKeys) known = known || item.first == key;

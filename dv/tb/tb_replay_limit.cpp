@@ -115,8 +115,23 @@ bool test_replay_limit(const CaseFile &cf, const BenchConfig &cfg, Bench &bench)
   size_t retrains = size_t(cf.number("limit_retrains", 1));
   bool both_ways = cf.has("corrupt_both_after");
   bool need_splits = cf.number("split_both", 0) != 0;
+  uint64_t bringup_corrupt = uint64_t(cf.number("bringup_corrupt_replays", 0));
   if (!both_ways && cfg.corrupt_words[lim].empty()) {
     bench.fail("the case corrupts nothing from the limited die");
+    return false;
+  }
+
+  // Check that the corruption after the first bring-up fits the retrains the case expects
+  if (bringup_corrupt > 0 && retrains == 0) {
+    bench.fail("bringup_corrupt_replays needs a limit retrain");
+    return false;
+  }
+  if (bringup_corrupt > 0 && retrains > 1 && bringup_corrupt < limit) {
+    bench.fail("bringup_corrupt_replays is below the limit, so no second retrain can follow");
+    return false;
+  }
+  if (bringup_corrupt > 0 && retrains == 1 && bringup_corrupt >= limit) {
+    bench.fail("bringup_corrupt_replays reaches the limit, so a second retrain must follow");
     return false;
   }
 
@@ -174,6 +189,8 @@ bool test_replay_limit(const CaseFile &cf, const BenchConfig &cfg, Bench &bench)
   uint64_t naks_at_close = 0;
   uint64_t replays_seen = replays_at_start;
   std::string replay_cycles;
+  bool corrupting_bringup = false;
+  bool bringup_corrupt_done = false;
   auto follow = [&] {
     uint64_t now = bench.link_cycle();
     if (bench.wire[lim]->replays != replays_seen) {
@@ -234,6 +251,29 @@ bool test_replay_limit(const CaseFile &cf, const BenchConfig &cfg, Bench &bench)
         } else if (bench.wire[d]->new_flits > drop.flits_at_back) {
           drop.first_flit_seen = true;
         }
+      }
+    }
+
+    // Corrupt the limited die from its first bring-up replay through the first flit of the
+    // chosen replay after it, or until its link enable falls again
+    if (bringup_corrupt > 0 && !trace[lim].drops.empty()) {
+      const Drop &first = trace[lim].drops.front();
+      uint64_t target = first.replays_at_back + 1 + bringup_corrupt;
+      if (!corrupting_bringup && !bringup_corrupt_done && first.back != kNever) {
+        corrupting_bringup = true;
+        bench.corrupt_every_word(lim, true);
+        printf("  corrupting every word from %s from link cycle %llu\n", die_text(lim).c_str(),
+               (unsigned long long)(now + 1));
+      }
+      if (corrupting_bringup &&
+          (bench.wire[lim]->replays >= target || trace[lim].drops.size() > 1)) {
+        corrupting_bringup = false;
+        bringup_corrupt_done = true;
+        bench.corrupt_every_word(lim, false);
+        printf("  corrupted %s through link cycle %llu, the first flit of replay %llu after the "
+               "bring-up replay\n",
+               die_text(lim).c_str(), (unsigned long long)now,
+               (unsigned long long)(bench.wire[lim]->replays - first.replays_at_back - 1));
       }
     }
 
@@ -319,6 +359,30 @@ bool test_replay_limit(const CaseFile &cf, const BenchConfig &cfg, Bench &bench)
     if (!expect_count(bench, lim, "replays without ack progress", replays, limit)) return false;
   }
 
+  // Expect the far die to take the flit after the bring-up replay and one replay more than were
+  // corrupted, since the bring-up replay request cleared the count although it accepted nothing
+  if (bringup_corrupt > 0 && retrains == 1) {
+    const Drop &last = trace[lim].drops.back();
+    if (replays_at_close == kNever) {
+      bench.fail("the corrupted flit was never accepted again");
+      return false;
+    }
+    if (!last.bringup_replayed) {
+      bench.fail(die_text(lim) + " sent a new flit before any replay after the bring-up at " +
+                 "link cycle " + std::to_string(last.back));
+      return false;
+    }
+    if (trace[lim].last_corrupt >= bench.recoveries[recovery_index].closed) {
+      bench.fail("a word was corrupted after the flit was accepted again");
+      return false;
+    }
+    uint64_t replays = replays_at_close - last.replays_at_back - 1;
+    if (!expect_count(bench, lim, "replays sent in full after the bring-up replay", replays,
+                      bringup_corrupt + 1)) {
+      return false;
+    }
+  }
+
   // Expect the limited die to drop its enable first in every retrain, the far die to follow on
   // the PHY link drop, and the limit replay to send nothing but its NUL
   for (size_t k = 0; k < retrains; k++) {
@@ -368,8 +432,9 @@ bool test_replay_limit(const CaseFile &cf, const BenchConfig &cfg, Bench &bench)
     }
   }
 
-  // A corrupted word may reach the far die after a single retrain only in its quiet window
-  if (retrains == 1) {
+  // A corrupted word may reach the far die after a single retrain only in its quiet window,
+  // unless the case corrupts the bring-up replay on purpose
+  if (retrains == 1 && bringup_corrupt == 0) {
     uint64_t phy_up = both_enabled.front() + uint64_t(cfg.link_settle);
     uint64_t quiet_end = phy_up + kBringupQuiet;
     uint64_t seen = trace[lim].last_corrupt + uint64_t(cfg.delay) + 1;
