@@ -432,15 +432,20 @@ bool test_replay_limit(const CaseFile &cf, const BenchConfig &cfg, Bench &bench)
     }
   }
 
-  // A corrupted word may reach the far die after a single retrain only in its quiet window,
+  // A corrupted word may reach the far die after the last retrain only in its quiet window,
   // unless the case corrupts the bring-up replay on purpose
-  if (retrains == 1 && bringup_corrupt == 0) {
-    uint64_t phy_up = both_enabled.front() + uint64_t(cfg.link_settle);
+  if (retrains > 0 && !(bringup_corrupt > 0 && retrains == 1)) {
+    if (both_enabled.size() < retrains) {
+      bench.fail("both link enables were up after only " + std::to_string(both_enabled.size()) +
+                 " of " + std::to_string(retrains) + " retrains");
+      return false;
+    }
+    uint64_t phy_up = both_enabled[retrains - 1] + uint64_t(cfg.link_settle);
     uint64_t quiet_end = phy_up + kBringupQuiet;
     uint64_t seen = trace[lim].last_corrupt + uint64_t(cfg.delay) + 1;
     printf("  last corrupted word reaches %s at link cycle %llu, its quiet window ends at %llu\n",
            die_text(far).c_str(), (unsigned long long)seen, (unsigned long long)quiet_end);
-    if (trace[lim].last_corrupt > trace[lim].drops.front().fall && seen + 8 > quiet_end) {
+    if (trace[lim].last_corrupt > trace[lim].drops.back().fall && seen + 8 > quiet_end) {
       bench.fail("the last corrupted word reaches " + die_text(far) + " at link cycle " +
                  std::to_string(seen) + ", too close to the end of its quiet window at " +
                  std::to_string(quiet_end) + ", so the case corrupts the bring-up");
