@@ -239,9 +239,9 @@ Link protocol
        no retrain
      - ``top_replay_limit_short_7_8``
      - none, checked by the test
-   * - Replay limit exceeded again by the first NAK replay after the bring-up,
-       with no flit accepted since the count began
-     - ``top_replay_limit_carry_7_8``
+   * - Replay limit exceeded again after the bring-up replay and exactly
+       REPLAY_LIMIT full replays, with no flit accepted since the first retrain
+     - ``top_replay_limit_twice_7_8``
      - none, checked by the test
    * - Reserved fmt and an ack outside the window
      - ``unit_retry``
@@ -308,22 +308,25 @@ CNT_REPLAY of the far die and CNT_REPLAYED_FLIT must match the wire, and no
 flit, message or protocol error may be counted.
 
 A corruption run must cover the first flit of the last replay that is sent
-in full. In a case with one retrain, its last word must also reach the far
-die inside the quiet window of the bring-up after the retrain. The test fails when either does not hold, so
-adjust the count when you change the traffic, the timeout or the PHY delay.
+in full. Its last word must also reach the far die inside the quiet window of
+the bring-up after the last retrain, unless the case corrupts that bring-up
+on purpose. The test fails when either does not hold, so adjust the count when
+you change the traffic, the timeout or the PHY delay.
 
 ``top_replay_limit_short_7_8`` sets REPLAY_LIMIT to 3 and corrupts the first
 flits of the first two replays, so the third replay goes through. It expects
 exactly three replays without ack progress, and no retrain, no link-enable
 drop and no CNT_REPLAY_LIMIT count on either die.
 
-``top_replay_limit_carry_7_8`` repeats ``top_replay_limit_7_8`` and also
-corrupts the first flits of die A's bring-up replay. Die B has then accepted
-nothing since the count began, and the bring-up replay does not advance the
-ack, so the NAK replay that follows is over the limit. The test expects it to
-send only its NUL and to start a second retrain, so that each die counts two
-retrains and die A counts two limit hits. It fails when die B accepts the
-flit again before the second retrain.
+``top_replay_limit_twice_7_8`` repeats ``top_replay_limit_7_8``. From the
+bring-up replay after the retrain, the testbench corrupts every word of die A
+through the first flit of the second replay that follows
+(``bringup_corrupt_replays``). Die B accepts nothing meanwhile, but the
+bring-up replay request clears the count. The test therefore expects the
+bring-up replay and then exactly REPLAY_LIMIT replays in full, followed by a
+limit replay that sends only its NUL and starts a second retrain. Each die
+must count two retrains and die A two limit hits. The test fails when die B
+accepts the flit again before the second retrain.
 
 The specification does not say whether a bring-up replay with no flit to
 resend starts, so CNT_REPLAY of a die in that position may read one above
