@@ -243,6 +243,10 @@ Link protocol
        REPLAY_LIMIT full replays, with no flit accepted since the first retrain
      - ``top_replay_limit_twice_7_8``
      - none, checked by the test
+   * - Replays after a limit retrain's bring-up replay up to REPLAY_LIMIT and
+       no further, with no second retrain
+     - ``top_replay_limit_cleared_7_8``
+     - none, checked by the test
    * - Reserved fmt and an ack outside the window
      - ``unit_retry``
      - ``c_reserved_fmt``, ``c_ack_error``
@@ -327,6 +331,14 @@ bring-up replay and then exactly REPLAY_LIMIT replays in full, followed by a
 limit replay that sends only its NUL and starts a second retrain. Each die
 must count two retrains and die A two limit hits. The test fails when die B
 accepts the flit again before the second retrain.
+
+``top_replay_limit_cleared_7_8`` corrupts the words of die A from the bring-up
+replay after the retrain through the first flit of the next replay only. The
+test expects die B to accept the flit from the second replay after the
+bring-up replay, with no second retrain, so exactly two replays must be sent
+in full after the bring-up replay. A count that survived the retrain would
+have retrained the link at the first of them. The quiet-window check does not
+apply to this case, because it corrupts the bring-up replay on purpose.
 
 The specification does not say whether a bring-up replay with no flit to
 resend starts, so CNT_REPLAY of a die in that position may read one above
