@@ -275,9 +275,12 @@ module tb_mh_probe;
         now.rx_accept = 1'b1;
         now.rx_marker = marker;
       end
-      default: begin
+      "load": begin
         now.load        = 1'b1;
         now.load_marker = marker;
+      end
+      default: begin
+        fail($sformatf("unknown event kind %s", kind));
       end
     endcase
     plan[die][cycle] = now;
@@ -419,27 +422,28 @@ module tb_mh_probe;
     return int'(-floor_div(-edges[DIE_A][index].num, edges[DIE_A][index].den));
   endfunction
 
-  // Link cycle of the receive write for the first fabric edge of die B after a cycle
-  function automatic int write_from(input int cycle);
+  // Link cycle of the transmit read that reports a load at the first fabric edge of die B
+  // at or after a cycle
+  function automatic int load_from(input int cycle);
     int index;
-    index = edge_from(DIE_B, longint'(cycle) + 2, 0);
+    index = edge_from(DIE_B, longint'(cycle), 0);
     if (index < 0) return -1;
-    return int'(floor_div(edges[DIE_B][index].num, edges[DIE_B][index].den)) - 2;
+    return int'(-floor_div(-edges[DIE_B][index].num, edges[DIE_B][index].den));
   endfunction
 
-  // Plan a marker that completes both halves, with its reads and writes on fabric edges
+  // Plan a marker that completes both halves, with its acceptance and load on fabric edges
   task automatic plan_marker(input int from, input bit marker, output int read_cycle,
-                             output int write_cycle);
-    read_cycle  = read_from(from);
-    write_cycle = write_from(read_cycle + 4);
-    if (read_cycle < 0 || write_cycle < 0) begin
+                             output int load_cycle);
+    read_cycle = read_from(from);
+    load_cycle = load_from(read_cycle + 4);
+    if (read_cycle < 0 || load_cycle < 0) begin
       fail("no fabric edge left for the marker");
       return;
     end
     add_event(DIE_A, read_cycle, "accept", marker);
     add_event(DIE_A, read_cycle + 2, "take", marker);
     add_event(DIE_B, read_cycle, "rx_accept", marker);
-    add_event(DIE_B, write_cycle, "rx_write", marker);
+    add_event(DIE_B, load_cycle, "load", marker);
   endtask
 
   // Expect the done bits of die A's transmit half and die B's receive half
@@ -453,10 +457,12 @@ module tb_mh_probe;
   // An arm against events of the old arm in its own cycle, and field changes while armed
   task automatic run_arm_corners();
     int read_cycle;
-    int write_cycle;
+    int load_cycle;
     int decoy_cycle;
     int tx_rise;
     int rx_rise;
+    edge_t load_edge;
+    longint expect_rx;
     logic [CLASS_BITS-1:0] armed_class;
 
     $display("phase: arm against events in the same cycle");
@@ -465,24 +471,23 @@ module tb_mh_probe;
     arm_now('1);
 
     // Time a marker without any arm in its way
-    plan_marker(int'(cyc) + 4, 1'b1, read_cycle, write_cycle);
+    plan_marker(int'(cyc) + 4, 1'b1, read_cycle, load_cycle);
     tx_rise = -1;
     rx_rise = -1;
-    while (cyc < write_cycle + DONE_WAIT) begin
+    while (cyc < load_cycle + DONE_WAIT) begin
       wait_cycles(1);
       if (tx_rise < 0 && tx_done[DIE_A]) tx_rise = int'(cyc) - read_cycle;
-      if (rx_rise < 0 && rx_done[DIE_B]) rx_rise = int'(cyc) - write_cycle;
+      if (rx_rise < 0 && rx_done[DIE_B]) rx_rise = int'(cyc) - load_cycle;
     end
-    $display("  done bits rise %0d cycles after the read and %0d after the write", tx_rise,
-             rx_rise);
+    $display("  done bits rise %0d cycles after the read and %0d after the load", tx_rise, rx_rise);
     if (tx_rise < 0 || rx_rise < 0) fail("the timing marker was never measured");
 
     // Arm again in the cycle whose edge would raise each done bit
     arm_now('1);
-    plan_marker(int'(cyc) + 4, 1'b1, read_cycle, write_cycle);
-    while (cyc < write_cycle + DONE_WAIT) begin
+    plan_marker(int'(cyc) + 4, 1'b1, read_cycle, load_cycle);
+    while (cyc < load_cycle + DONE_WAIT) begin
       arm[DIE_A] = (int'(cyc) == read_cycle + tx_rise - 1);
-      arm[DIE_B] = (int'(cyc) == write_cycle + rx_rise - 1);
+      arm[DIE_B] = (int'(cyc) == load_cycle + rx_rise - 1);
       wait_cycles(1);
     end
     arm = '0;
@@ -490,17 +495,21 @@ module tb_mh_probe;
 
     // Acceptance and arrival in the arm cycle are not the marker, the next message is
     decoy_cycle = read_from(int'(cyc) + 4);
-    write_cycle = write_from(decoy_cycle + 4);
+    load_cycle  = load_from(decoy_cycle + 4);
+    if (decoy_cycle < 0 || load_cycle < 0) begin
+      fail("no fabric edge left for the decoy");
+      return;
+    end
     add_event(DIE_A, decoy_cycle, "accept", 1'b1);
     add_event(DIE_B, decoy_cycle, "rx_accept", 1'b1);
     add_event(DIE_A, decoy_cycle + 2, "take", 1'b1);
-    add_event(DIE_B, write_cycle, "rx_write", 1'b1);
+    add_event(DIE_B, load_cycle, "load", 1'b1);
     wait_until(decoy_cycle);
     arm_now('1);
-    wait_until(write_cycle + DONE_WAIT);
+    wait_until(load_cycle + DONE_WAIT);
     expect_done(1'b0, "marker taken in the arm cycle");
-    plan_marker(int'(cyc) + 4, 1'b1, read_cycle, write_cycle);
-    wait_until(write_cycle + DONE_WAIT);
+    plan_marker(int'(cyc) + 4, 1'b1, read_cycle, load_cycle);
+    wait_until(load_cycle + DONE_WAIT);
     expect_done(1'b1, "first marker after the arm");
 
     // Change CHANNEL and CLASS without an arm. Events that match only the new fields are
@@ -512,23 +521,42 @@ module tb_mh_probe;
     arm_now('1);
     channel      = 1'b0;
     marker_class = armed_class - 1'b1;
-    plan_marker(int'(cyc) + 4, 1'b1, read_cycle, write_cycle);
-    wait_until(write_cycle + DONE_WAIT);
+    plan_marker(int'(cyc) + 4, 1'b1, read_cycle, load_cycle);
+    wait_until(load_cycle + DONE_WAIT);
     expect_done(1'b0, "events of the new channel and class");
     channel     = 1'b1;
     decoy_cycle = read_from(int'(cyc) + 4);
     read_cycle  = read_from(decoy_cycle + 1);
-    write_cycle = write_from(read_cycle + 4);
+    load_cycle  = load_from(read_cycle + 4);
+    if (decoy_cycle < 0 || read_cycle < 0 || load_cycle < 0) begin
+      fail("no fabric edge left for the armed class");
+      return;
+    end
+    // Keep the edge that load_from found, where the cursor of die B rests
+    load_edge = edges[DIE_B][cursor[DIE_B]];
     add_event(DIE_A, decoy_cycle, "accept", 1'b1);
     add_event(DIE_A, read_cycle, "accept", 1'b0);
     add_event(DIE_A, read_cycle + 3, "take", 1'b0);
     add_event(DIE_B, read_cycle, "rx_accept", 1'b0);
-    add_event(DIE_B, write_cycle, "rx_write", 1'b0);
-    wait_until(write_cycle + DONE_WAIT);
+    add_event(DIE_B, load_cycle, "load", 1'b0);
+    wait_until(load_cycle + DONE_WAIT);
     expect_done(1'b1, "message of the armed channel and class");
     if (tx_time[DIE_A][TIME_BITS-1:FRAC_BITS] != STAMP_BITS'(4)) begin
       fail($sformatf("PROBE_TX measured %0d whole cycles, expected 4 from the armed class",
                      tx_time[DIE_A][TIME_BITS-1:FRAC_BITS]));
+    end
+
+    // Check the receive half from the word accepted at read_cycle to the load edge
+    expect_rx = floor_div(STEPS * (load_edge.num - (longint'(read_cycle) - 1) * load_edge.den),
+                          load_edge.den);
+    if (longint'(rx_time[DIE_B]) != expect_rx) begin
+      fail($sformatf(
+           "PROBE_RX %0d, expected %0d from the armed class at %0d/%0d",
+           rx_time[DIE_B],
+           expect_rx,
+           load_edge.p,
+           load_edge.q
+           ));
     end
   endtask
 
