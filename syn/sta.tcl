@@ -75,6 +75,8 @@ foreach {launch capture} {
   fab_clk lnk_clk
   fab_clk fab_clk
   apb_clk apb_clk
+  apb_clk lnk_clk
+  lnk_clk apb_clk
 } {
   if { [llength [get_clocks -quiet $launch]] == 0 || [llength [get_clocks -quiet $capture]] == 0 } {
     continue
