@@ -15,12 +15,13 @@ export SDC_FILE = $(PROJECT_DIR)/syn/constraints.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 
-# Unit parameters as the block sets them. A crossing carries one 267-bit
-# mh_tx_slot_t or mh_rx_slot_t, and KIND 0 is the message channel, 1 the stream.
+# Unit parameters as the block sets them. A crossing alone is run with the
+# 271-bit mh_tx_slot_t, the wider of its two slots (mh_rx_slot_t has 267 bits),
+# and KIND 0 is the message channel, 1 the stream.
 # RXBUF_BEATS reduces the receive buffer of a unit run below the block's 128.
 KIND ?= 0
 ifeq ($(DESIGN_NAME),mh_xing)
-export VERILOG_TOP_PARAMS = WIDTH 267
+export VERILOG_TOP_PARAMS = WIDTH 271
 endif
 ifeq ($(DESIGN_NAME),mh_chan)
 export VERILOG_TOP_PARAMS = KIND $(KIND)
