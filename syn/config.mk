@@ -48,9 +48,10 @@ export GDS_ALLOW_EMPTY = fake.*
 export ADDER_MAP_FILE :=
 
 # The flow repairs hold after global routing but not after detailed routing,
-# which moved one replay-RAM data pin of mh_retry 6.8 ps below zero at BC, so
-# repair to a margin that the detailed route cannot use up
-export HOLD_SLACK_MARGIN = 20
+# which left a replay-RAM data pin of mh_retry 6.8 ps below zero at BC with no
+# margin and 1.0 ps below with 20 ps, so repair to a margin that the detailed
+# route cannot use up
+export HOLD_SLACK_MARGIN = 60
 
 export CORE_UTILIZATION = 40
 
