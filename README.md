@@ -117,7 +117,7 @@ assertions on, including the block invariants at the end of `mh_d2d`
 (remote and local credits never exceed the buffers they protect, and every
 crossing read finds the slot written for its index).
 
-`make test` runs 6 unit tests and 103 top-level cases. They cover traffic at
+`make test` runs 6 unit tests and 108 top-level cases. They cover traffic at
 fractional ratio pairs, corruption and replay, NAK and timeout meeting in one
 cycle, sequence wrap, PHY delays from 0 to 32, bring-up with skew, corrupted
 INITs and words held across a link drop, retrain causes, ratio changes with
@@ -127,6 +127,11 @@ after it, one- and two-cycle link resets, link-domain outputs checked quiet
 from the first reset edge, and the latency probe. A random soak of 614 cases
 (`dv/tests/soak.py`) found four failures. They were traced to the testbench,
 the model and two assertion windows, and each is now a case in the list.
+A second soak of 42,020 cases, seeds 200000 to 242019, ran as a batch of 20 and
+batches of `dv/tests/soak.py 1000 <first seed> 2` and found 47 failures. The
+ratio-change and low-latency failures are now five cases in the known-issues
+list, and the reset and sync failures were traced to the testbench and the
+model (see Known issues).
 
 `make formal` runs bounded proofs. The sequencer with the reset controller is
 proved at 10 ratios (depth 80 link cycles, 200 at 8/31 and 31/32). The
@@ -275,4 +280,7 @@ minutes of compiling.
 | Crossing cover task at 1/4 | `mh_xing/r1_4_cover` does not reach `c_sync_restart` and `c_fab_reset_read` within depth 60 (nor 100), and is listed in `formal/known_issues`. The 1/1, 3/4 and 7/8 cover tasks reach both. |
 | `make formal` time | The crossing proof takes about 11 minutes at four jobs, most of it in the race task at 1/2 and 1/1 (depth 40). |
 | Bring-up assumptions | The quiet window assumes in-order delivery, a PHY delay of at most 32 link cycles, and held words delivered within that delay after link-up (the specification, section Bring-up). Each bring-up takes 128 link cycles longer. |
+| Ratio-change stall under replays | The specification counts every gap that ends after the apply against the change's 96 link cycles, and sets apart only a timeout recovery that is open at the restart or when the gap begins. One or two NAK replays at a PHY delay of 21 or more hold the ports for about 100 link cycles by themselves, and a timeout recovery that began before the apply is counted up to the restart, or in full when it ends during the drain. In these four cases the same gaps appear when the test runs without the change. `top_ratio_change_nak_d31`, `top_ratio_change_timeout_open`, `top_ratio_change_timeout_closed` and `top_ratio_change_nak_timeout_d30` fail for this reason, and the stall rule needs a decision. |
+| Low-latency class at PHY delay 31 and 32 | Under stream traffic from the far die every word is a sequenced flit, most of them returning a single credit, so the 63-flit window fills once the round trip exceeds it. A low-latency message then waits behind NUL words and takes 10 link cycles at 1/1 in `top_lowlat_d32`, against the bound below 9. |
+| Soak testbench faults | Two kinds of soak failure come from the testbench and the model, which are unchanged. The loss window of a fabric reset fixes its limit when the reset is requested, but the far die's messages keep reaching the receive crossing until the link side stops it, up to the third link edge after the first fabric edge that samples the reset. The channel model matches a surviving null placeholder to an identical lost one and then closes the window, so the next message fails after a sync error. |
 | Soak | The soak driver steers clear of three bench limits (back-to-back NAK replays during a ratio change at high corruption rates, split-message resets at most ratio pairs, and `reset_full` link resets of one to three cycles), which are therefore not soaked. |
