@@ -295,3 +295,5 @@ minutes of compiling.
 | `make formal` time | The crossing proof takes about 11 minutes at four jobs, most of it in the race task at 1/2 and 1/1 (depth 40). |
 | Bring-up assumptions | The quiet window assumes in-order delivery, a PHY delay of at most 32 link cycles, and held words delivered within that delay after link-up (the specification, section Bring-up). Each bring-up takes 128 link cycles longer. |
 | Sync to strobe path | The ratio strobe is held back in a link cycle whose sync pulse is wrong, which makes a combinational path from `i_lnk_sync` to `o_ratio_load` and to the receive crossings' write enable. `make synth` has not been run since, so no timing figure covers that path. |
+| Low-latency class at PHY delay 31 and 32 | Under stream traffic from the far die every word is a sequenced flit, most of them returning a single credit, so the 63-flit window fills once the round trip exceeds it. A low-latency message then waits behind NUL words and takes 10 link cycles at 1/1 in `top_lowlat_d32`, against the bound below 9. |
+| Soak testbench faults | Two kinds of soak failure come from the testbench and the model, which are unchanged. The loss window of a fabric reset fixes its limit when the reset is requested, but the far die's messages keep reaching the receive crossing until the link side stops it, up to the third link edge after the first fabric edge that samples the reset. The channel model matches a surviving null placeholder to an identical lost one and then closes the window, so the next message fails after a sync error. |
