@@ -728,6 +728,7 @@ void Bench::reset(int die, Domain domain, uint64_t link_cycles, bool at_once) {
   // Count a link reset from the edge after the next one, the first to sample it low
   reset_request_[die][domain] = true;
   if (domain == kLink) reset_until_[die][domain]++;
+  if (domain == kFabric) crossing_stop_[die] = 0;
 }
 
 // Offer a transfer on every fabric port in the first fabric cycle after the next reset of
@@ -957,6 +958,15 @@ void Bench::post_fabric(int d) {
     t.i_fab_rst_n = 0;
     printf("  die %s fabric reset at link cycle %llu until %llu\n", kDieName[d],
            (unsigned long long)link_edge_, (unsigned long long)reset_until_[d][kFabric]);
+
+    // Note the link edge from which the link side stops the crossings, the third after the
+    // first fabric edge that samples the reset
+    FabricClock sampled = fabric[d];
+    sampled.advance();
+    Rat first_low = sampled.next();
+    crossing_stop_[d] = uint64_t(first_low.num / first_low.den) + 3;
+    printf("  die %s fabric edge %s samples the reset, crossings stop at link cycle %llu\n",
+           kDieName[d], first_low.str().c_str(), (unsigned long long)crossing_stop_[d]);
     hold_ports();
     return;
   }

@@ -237,6 +237,7 @@ class Bench {
   void reset(int die, Domain domain, uint64_t link_cycles, bool at_once = false);
   bool in_reset(int die, Domain domain) const { return reset_on_[die][domain]; }
   uint64_t reset_release(int die, Domain domain) const { return reset_until_[die][domain]; }
+  uint64_t crossing_stop(int die) const { return crossing_stop_[die]; }
   uint64_t link_logic_released(int die) const { return link_leave_max_[die]; }
   unsigned outputs_at_link_reset(int die) const { return outputs_at_link_reset_[die]; }
   void sync_fault(int die, SyncFault fault) { sync_fault_[die] = fault; }
@@ -372,6 +373,7 @@ class Bench {
   bool reset_request_[kDies][kDomains] = {};
   int resets_applied_[kDies][kDomains] = {};
   uint64_t reset_until_[kDies][kDomains] = {};
+  uint64_t crossing_stop_[kDies] = {0, 0};
   int64_t link_reset_first_[kDies] = {-100, -100};
   bool link_reset_sampled_[kDies] = {false, false};
   unsigned outputs_at_link_reset_[kDies] = {0, 0};

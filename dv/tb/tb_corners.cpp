@@ -351,8 +351,10 @@ bool test_reset(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
       out.open_loss(event, keep, unaccepted + kTxqMessages + kXingSlots + late_accepts, false);
       in.open_loss(event, in.delivered_index(), kRxCredits + kXingSlots, false);
     } else if (domain == kFabric) {
+      // Leave the far-direction limit open, because the far die's messages enter the receive
+      // crossing until the link side stops it, some link edges after the request
       out.open_loss(event, out.delivered_index(), kXingSlots);
-      in.open_loss(event, in.delivered_index(), kRxoMessages + kXingSlots);
+      in.open_loss(event, in.delivered_index(), kRxoMessages + kXingSlots, false);
     }
   }
 
@@ -367,6 +369,21 @@ bool test_reset(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
         bench.tx[d][ch].cfg = saved_tx[d][ch];
         bench.rx[d][ch].cfg = saved_rx[d][ch];
       }
+    }
+  }
+
+  // Fix the far-direction limit at the link edge that stops the crossings
+  if (domain == kFabric) {
+    auto stopped = [&] {
+      return bench.crossing_stop(die) != 0 && bench.link_cycle() >= bench.crossing_stop(die);
+    };
+    if (!bench.run_until(stopped, 200, "the link side to stop the crossings")) return false;
+    for (int ch = 0; ch < mh::kChannels; ch++) {
+      mh::ChannelModel &in = bench.model[far][ch];
+      in.fix_loss_limit();
+      printf("  %s %s: messages from %zu on may not be lost, fixed at link cycle %llu\n",
+             die_text(far).c_str(), kChannelName[ch], in.accepted(),
+             (unsigned long long)bench.link_cycle());
     }
   }
   size_t first_read = bench.apb_results[die].size();
