@@ -529,6 +529,11 @@ Resets and registers
      - ``top_reset_fabric_now_1to1``, ``top_reset_fabric_short_1to1``,
        ``top_reset_fabric_sparse_7_8_16_23``
      - ``c_fab_reset_alone``
+   * - Fabric reset in mid-traffic at PHY delay 1 with a far die whose
+       messages still enter the receive crossing after the request, at
+       9/32 against 8/31 and 6/23 against 5/18
+     - ``top_reset_fabric_slow_far_8_31``, ``top_reset_fabric_slow_far_5_18``
+     - ``c_fab_reset_alone``
    * - APB reset alone, cutting off an access
      - ``top_reset_apb_7_8``, ``top_reset_apb_1_4``,
        ``top_reset_full_apb_7_8``, ``top_reset_full_apb_1_4``
