@@ -372,7 +372,8 @@ bool test_reset(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
     }
   }
 
-  // Fix the far-direction limit at the link edge that stops the crossings
+  // Fix the far-direction limit at the link edge that stops the crossings. A message that
+  // had not reached the far die's wire by then cannot be in the receive crossing.
   if (domain == kFabric) {
     auto stopped = [&] {
       return bench.crossing_stop(die) != 0 && bench.link_cycle() >= bench.crossing_stop(die);
@@ -380,9 +381,12 @@ bool test_reset(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
     if (!bench.run_until(stopped, 200, "the link side to stop the crossings")) return false;
     for (int ch = 0; ch < mh::kChannels; ch++) {
       mh::ChannelModel &in = bench.model[far][ch];
+      size_t limit = std::min(in.accepted(),
+                              in.wired_index() + (bench.wire[far]->partial_open(ch) ? 1 : 0));
       in.fix_loss_limit();
+      in.cap_loss_limit(limit);
       printf("  %s %s: messages from %zu on may not be lost, fixed at link cycle %llu\n",
-             die_text(far).c_str(), kChannelName[ch], in.accepted(),
+             die_text(far).c_str(), kChannelName[ch], limit,
              (unsigned long long)bench.link_cycle());
     }
   }
