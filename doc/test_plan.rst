@@ -959,9 +959,9 @@ At p = 1 and q > 1 every fabric edge falls on link edge 0 of its hyperperiod
 and every transmit read on link edge 1. A transmit read therefore never meets
 a receive read in one clock event, and the last transmit read after a fabric
 reset comes at the first link edge after it, not the third. ``r1_4_cover``
-cannot reach ``c_sync_restart`` and ``c_fab_reset_read`` for that reason. It
-covers ``c_sync_restart_apart`` (a receive read and then a transmit read after
-a sync restart) and ``c_fab_reset_last_read`` (a transmit read at the first
+cannot reach :code:`c_sync_restart` and :code:`c_fab_reset_read` for that reason. It
+covers :code:`c_sync_restart_apart` (a receive read and then a transmit read after
+a sync restart) and :code:`c_fab_reset_last_read` (a transmit read at the first
 link edge after a fabric reset) in their place.
 
 The fault tasks leave out two races, which only the tasks ending in ``_race``
