@@ -127,7 +127,8 @@ Arbitration
    * - Low-latency message under stream load at the uncontended latency of its
        phase
      - ``top_lowlat_exact_1to1``, ``top_lowlat_exact_7_8``,
-       ``top_lowlat_exact_8_31``, ``top_lowlat_exact_31_32_8_31``
+       ``top_lowlat_exact_8_31``, ``top_lowlat_exact_31_32_8_31``,
+       ``top_lowlat_d32`` (known issue)
      - ``c_low_latency_pass``
    * - Low-latency message behind earlier messages of its channel
      - ``top_lowlat_behind_7_8``, ``top_lowlat_behind_heavy_1to1``
@@ -677,7 +678,10 @@ Corner cases of the requirements
        in flight
      - ``top_ratio_change_replay``, ``top_ratio_change_replay_s2050``,
        ``top_ratio_change_nak_chain``, ``top_ratio_change_timeout_1_30``,
-       ``top_ratio_change_replay_8_31``
+       ``top_ratio_change_replay_8_31``, ``top_ratio_change_replay_s111``,
+       ``top_ratio_change_replay_s112``, ``top_ratio_change_nak_d31``,
+       ``top_ratio_change_timeout_open``, ``top_ratio_change_timeout_closed``,
+       ``top_ratio_change_nak_timeout_d30``
      - ``c_ratio_change_replay``
    * - A corrupted flit that carries the tail of a split message
      - ``top_corrupt_tail_nak``, ``top_corrupt_tail_8_31``
