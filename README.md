@@ -9,7 +9,7 @@ the clocks through scheduled lockstep crossings with no asynchronous FIFO.
 
 The RTL is feature-complete for release 1.0, and the known-issues list at the
 end holds no data corruption and no hang. Release sign-off is not complete,
-because `make pnr` has not yet laid out every unit.
+because `make pnr` has not passed every unit run (see Physical layout).
 
 ```
  fabric clock (p/q)                  link clock (320 MHz)                          PHY
@@ -45,7 +45,7 @@ The interface is specified in `doc/interface.rst`. The design review of the
 plan is kept in `doc/design_review.rst`, and the test plan in
 `doc/test_plan.rst`.
 
-## Layout
+## Repository
 
 | Folder | Contents |
 |---|---|
@@ -82,6 +82,7 @@ make lint elab test formal coverage mutants
 | `make latency` | the worst uncontended latency for every tested ratio pair |
 | `make model` | the rumur protocol and register-crossing models (outside CI) |
 | `make synth` | synthesis of the whole block for ASAP7 with the OpenROAD flow, and static timing at both corners (outside CI) |
+| `make synth-units` | synthesis of each unit alone with the same flow, for cells and flip-flops per unit (outside CI) |
 | `make pnr` | layout of the block unit by unit with the OpenROAD flow, each run checked from its reports (outside CI) |
 | `make gate` | the two-die testbench on the synthesized netlist in Verilator, and reset from X on it in Icarus (outside CI) |
 
@@ -99,7 +100,7 @@ is not part of `make test`.
 | Repeated uncontended messages at one ratio pair and sync phase | identical latency | identical | `make test`, `top_latency_*` |
 | Payload beats carrying data, 7/8, both channels saturated, PHY delay 8 | at least 97% over 20,000 flits | 100.00% over 22,000 flits per direction | `make test`, `top_throughput_7_8_d8` |
 | The same at PHY delay 12 | at least 97% | 100.00% over 22,000 flits per direction | `make test`, `top_throughput_7_8_d12` |
-| Goodput with 1 flit in 1,000 corrupted in both directions, 7/8, PHY delay 8 | at least 90% of error-free, nothing lost | 95.2% of the error-free 7.0 beats per link cycle, nothing lost, duplicated or reordered | `make test`, `top_recovery_7_8` |
+| Goodput with 1 flit in 1,000 corrupted in both directions, 7/8, PHY delay 8 | at least 90% of error-free, nothing lost | 96.2% of the error-free 7.0 beats per link cycle, nothing lost, duplicated or reordered | `make test`, `top_recovery_7_8` |
 | Longest channel stall, 20 ratio changes under full traffic | at most 96 link cycles | 39.9 link cycles | `make test`, `top_ratio_change_20` |
 | Probe sum against the true latency, every ratio | within one link cycle | within 0.060 link cycles | `make test`, `unit_regs` |
 | Probe sum at 1/1, 7/8 and 8/31, top level | within one link cycle | within 0.040 link cycles | `make test`, `top_probe_1to1`, `top_probe_7_8`, `top_probe_8_31` |
@@ -118,118 +119,149 @@ assertions on, including the block invariants at the end of `mh_d2d`
 (remote and local credits never exceed the buffers they protect, and every
 crossing read finds the slot written for its index).
 
-`make test` runs 9 unit tests and 126 top-level runs, two of them listed known
-issues (see Known issues). They cover traffic at fractional ratio pairs,
-corruption and replay, a NAK or an ack meeting the replay timeout in one
-cycle, sequence wrap, PHY delays from 0 to 32, bring-up with skew, corrupted
-INITs and words held across a link drop, retrain causes, a LINK_EN clear
-together with a retrain request, ratio changes with replays in flight, fabric
-resets while a ratio change is pending, sync faults at high and low ratios and
-one followed by a link reset, each reset alone in mid-traffic with full queues
-and a transfer on every port in the first cycle after it, one- and two-cycle
-link resets, a first sync pulse after a link reset in a wrong link cycle,
-link-domain outputs checked quiet from the first reset edge, and the latency
-probe, each half against the testbench's own time stamps. Every traffic,
-ratio-change and counter case with corrupted words compares the CRC-error and
-NAK counters with the words seen on the wire. A random soak of 614 cases
-(`dv/tests/soak.py`) found four failures. They were traced to the testbench,
-the model and two assertion windows, and each is now a case in the list. A
-second soak aimed at ratio changes at every corruption rate up to one word in
-30, split-message link resets at any ratio pair and PHY delay, and link resets
-of one to three cycles under full queues. Its 15 failures in 8,396 cases
-(seeds 300000 to 308399, without 304396 to 304399) were traced to the
-testbench and the model, and five of them are now cases in the list. On the
-final testbench, 6,000 more cases (seeds 308400 to 314399, 1,200 each of ratio
-changes, split-message resets, short `reset_full` link resets, and the plain
-reset and `reset_full` kinds) passed, and so did 3,000 cases of the default
-mix of kinds (seeds 314400 to 317399). The replay timer check that the soak
-led to is a listed known issue. Six fabric-reset cases at PHY delay 1 to 3
-failed because the testbench fixed the far-direction loss limit at the reset
-request. With the limit fixed when the link side stops the crossings, they
-pass, two of them are now cases in the list, and 300 cases of the reset and
-`reset_full` kinds (seeds 400000 to 400299) and 3,000 reset cases (seeds
-410000 to 412999, 996 of them fabric resets) passed.
+`make test` runs 9 unit tests and 150 top-level cases, one of them a listed
+known issue (see Known issues). They cover traffic at fractional ratio
+pairs, corruption and replay, a NAK or an ack meeting the replay timeout in
+one cycle, the replay timer held through a replay, a corrupted idle word
+followed by a corrupted flit, the replay limit with its retrain and a second
+one after the bring-up, sequence wrap, PHY delays from 0 to 32, bring-up with
+skew, corrupted INITs and words held across a link drop, retrain causes, a
+LINK_EN clear together with a retrain request, ratio changes with replays in
+flight, fabric resets while a ratio change is pending, sync faults at high and
+low ratios and one followed by a link reset, each reset alone in mid-traffic
+with full queues and a transfer on every port in the first cycle after it, an
+APB write that meets a link reset request, dropped null transfers across a
+fabric reset, one- and two-cycle link resets, a first sync pulse after a link
+reset in a wrong link cycle, and link-domain outputs checked quiet from the
+first reset edge. The weight cases use shares that both ports can reach and
+are held to 0.001. The low-latency cases check on the wire that every flit
+body built while a low-latency beat is sendable gives the message channel the
+priority of the Arbitration section. The latency probe is checked half by half
+against the testbench's own time stamps, also with the marker queued behind a
+message on a blocked port. Every traffic and ratio-change case compares the
+CRC-error, NAK, replay and replayed-flit counters with the words on the wire.
+
+Three random soaks (`dv/tests/soak.py`) ran on fixed seeds. The first, of 614
+cases, found four failures, traced to the testbench, the model and two
+assertion windows. The second lifted three testbench limits (NAK replays
+during a ratio change at corruption rates up to one word in 30, split-message
+link resets at any ratio pair and PHY delay, and link resets of one to three
+cycles under full queues). Its 15 failures in 8,396 cases (seeds 300000 to
+308399, without 304396 to 304399) were traced to the testbench and the model,
+and on the corrected testbench 9,000 more cases passed (seeds 308400 to
+317399). The third ran 42,020 cases of every kind (seeds 200000 to 242019) on
+the testbench before those corrections and found 47 failures, none with lost
+or corrupted data:
+
+- 37 ratio-change stalls over 96 link cycles, each with a replay recovery in
+  the gap. Four cases cut down from them (`top_ratio_change_nak_d31`,
+  `_timeout_open`, `_timeout_closed`, `_nak_timeout_d30`) show the same gap
+  without a change, and they pass under the stall rule of the specification,
+  which sets replay recoveries apart. The other 33 seeds were not rerun.
+- 2 low-latency messages one link cycle over the bound at PHY delay 32, kept
+  as `top_lowlat_d32` (a listed known issue).
+- 6 fabric resets with a slow far die at PHY delays of 1 to 3, in which the
+  testbench fixed the loss window at the reset request instead of at the
+  crossing stop. The corrected testbench passes all six, two of them are cases
+  in the list (`top_reset_fabric_slow_far_*`), and 3,300 more random reset
+  cases passed on it (seeds 400000 to 400299 and 410000 to 412999).
+- 2 sync-error runs in which the model matched two identical null
+  placeholders to each other. Both seeds (211706, 227456) pass on the present
+  model.
 
 `make formal` runs bounded proofs. The sequencer with the reset controller is
-proved at 10 ratios (depth 80 link cycles, 200 at 8/31 and 31/32). The
-crossings are proved with the sequencer, the ratio-change drain and a clock
-generator model that follows `o_ratio_load`, at 1/1, 1/2, 2/3, 3/4, 1/4, 3/5
-and 7/8 and through ratio changes between 2/3 and 3/4 and between 1/2 and 1/1
-in both directions, with up to three resets, missing or wrong-phase sync
-pulses, or ratio changes per trace. Two tasks aim at a late sync pulse before
-a ratio load and at a link reset between a planned load and its strobe. The
-depth of each task is in the test plan, section Formal proofs.
+proved at 10 ratios (depth 80 link cycles, 200 at 8/31 and 31/32), 13 tasks in
+79 s. The crossings are proved with the sequencer, the ratio-change drain and
+a clock generator model that follows `o_ratio_load`, at 1/1, 1/2, 2/3, 3/4,
+1/4, 3/5 and 7/8 and through ratio changes between 2/3 and 3/4 and between
+1/2 and 1/1 in both directions, with up to three resets, missing or
+wrong-phase sync pulses, or ratio changes per trace, 26 tasks in 632 s at four
+jobs. Two tasks aim at a late sync pulse before a ratio load and at a link
+reset between a planned load and its strobe. At p = 1 and q > 1 a transmit
+read never shares a clock event with a receive read, so the 1/4 cover task
+reaches the nearest form of two cover points that need one (the test plan,
+section Formal proofs). The depth of each task is in the test plan.
 
-`make coverage` reaches 99.8% of the RTL's lines (1,408 of 1,411) and 99.7%
-of its branches (1,463 of 1,467) over the whole test list, with the assertion
+`make coverage` reaches 99.8% of the RTL's lines (1,410 of 1,413) and 99.7% of
+its branches (1,472 of 1,476) over the whole test list, with the assertion
 blocks excluded, and every one of the 58 cover points of the test plan. `make
-mutants` applies 30 deliberate one-line faults drawn from the RTL to copies:
-27 are killed by their tests, one survivor is proved equivalent by a miter
+mutants` applies 30 deliberate one-line faults drawn from the RTL to copies.
+Of these, 27 are killed by their tests, one survivor is proved equivalent by a miter
 proof (`dv/mutants/proofs/prove_m16.sh`), and two are waived with the reasons
-given in `dv/mutants/table.tsv`.
+given in `dv/mutants/table.tsv`. Mutant m19 left the table when its line went
+with the transmit queue's storage into `mh_rf`, and m32 was drawn in its
+place.
 
 `make model` checks the replay, acknowledgement, credit and bring-up protocol
 with words in flight across restarts and link drops, its transmit-receive
 pipeline, and the register crossing handshake in rumur. Every checker decides
 within five minutes, and two checkers without the bring-up quiet window find
 the stale-word failures that the window prevents. A pipeline checker whose NAK
-episodes end on any good word must find a second NAK for one loss. What the
-models found and what they leave out is in `doc/interface.rst`, section
-Model-checked rules.
+episodes end on any good word must find a second NAK for one loss. The
+register crossing model does not model the stop that now holds an access
+while a link reset is requested. What the models found and what they leave
+out is in `doc/interface.rst`, section Model-checked rules.
 
 ## Synthesis
 
 `make synth` maps the whole block to ASAP7, with the replay buffer on two
 fakeram7_64x256 macros, and times the netlist at both corners before
 placement, so without wire delay and with ideal clocks. The figures below come
-from revision 39d4f1f.
+from the RTL of revision 8507030, which the later commits leave unchanged.
 
 | Figure (`make synth`) | Value |
 |---|---|
-| Cells / flip-flops / macros | 204,621 / 32,631 / 2 fakeram7_64x256 |
-| Worst setup slack, WC / BC | +457.5 ps / +543.2 ps |
-| Worst hold slack, WC / BC | +47.9 ps / -1.9 ps (total -643.5 ps) |
-| Worst register-to-register setup slack at WC, link / fabric / link to fabric / fabric to link | +1,540.3 / +2,304.7 / +2,228.3 / +2,296.1 ps |
+| Cells / flip-flops / macros | 204,863 / 32,672 / 2 fakeram7_64x256 |
+| Worst setup slack, WC / BC | +384.2 ps / +505.5 ps |
+| Worst hold slack, WC / BC | +47.9 ps / -1.9 ps (total -668.4 ps) |
+| Worst register-to-register setup slack at WC, link / fabric / link to fabric / fabric to link | +1,542.1 / +2,334.3 / +2,265.0 / +2,308.2 ps |
+| Worst setup slack at WC, APB to link / link to APB (bounded to one link period) | +2,956.0 / +2,946.3 ps |
 
-The worst setup path runs from `i_fab_rst_n` to `o_msg_rx_valid` and
-`o_axis_rx_tvalid`, a port-to-port path through the gate that closes the
-fabric ports in reset, with 20% of the period left to it by the port delays.
-The hold misses at BC all end on replay-RAM data pins (`wd_in`, hold 50 ps),
-before clock-tree synthesis and hold repair.
+The worst setup path runs from `i_lnk_sync` to `o_ratio_load`, a
+port-to-port path that holds the ratio strobe back in a link cycle whose sync
+pulse is wrong, with 20% of the period left to it by the port delays. The next
+ones run from `i_fab_rst_n` to the fabric ports' valid and ready outputs,
+through the gates that close the ports in reset. The hold misses at BC all end
+on replay-RAM data pins (`wd_in`, hold 50 ps), before clock-tree synthesis and
+hold repair. The APB clock is unrelated to the PLL, so its crossings are cut
+for hold and held to one link period for setup, which is shorter than the
+synchronizer delay that the toggle handshake leaves before the far side
+samples the request or response fields.
 
 `make synth-units` synthesizes each unit alone with the same script,
 configuration and constraints, and a unit with parameters takes the values
-that the block gives it. The table comes from revision b921e63, before the
-changes of the reset controller, the bring-up quiet window and the removal of
-unused queue fields, so it is within a few hundred cells of the present RTL.
+that the block gives it. The table comes from the same RTL as the figures
+above.
 
 | Unit (`make synth-units`) | In the block | Cells | Flip-flops |
 |---|---|---|---|
-| mh_unpack | 1 | 102,684 | 16,857 |
-| mh_unpack_rxbuf | 2 in mh_unpack | 51,736 | 8,484 |
-| mh_pack | 1 | 41,139 | 5,140 |
-| mh_pack_txq | 2 in mh_pack | 18,451 | 2,358 |
-| mh_pack_arb | 1 in mh_pack | 1,607 | 115 |
-| mh_xing (267-bit slots) | 4 | 5,300 | 1,084 |
-| mh_chan, message / stream | 1 each | 10,497 / 10,675 | 2,102 / 2,104 |
-| mh_retry | 1 | 10,325 | 585 |
+| mh_unpack | 1 | 102,091 | 16,857 |
+| mh_unpack_rxbuf | 2 in mh_unpack | 50,877 | 8,356 |
+| mh_pack | 1 | 40,912 | 5,121 |
+| mh_pack_txq | 2 in mh_pack | 17,530 | 2,280 |
+| mh_pack_arb | 1 in mh_pack | 1,563 | 97 |
+| mh_xing (271-bit slots) | 4 | 5,375 | 1,100 |
+| mh_chan, message / stream | 1 each | 10,142 / 10,522 | 2,090 / 2,104 |
+| mh_retry | 1 | 10,378 | 585 |
 | mh_crc32 | 2 in mh_retry | 3,494 | 0 |
-| mh_regs | 1 | 6,477 | 752 |
-| mh_probe | 1 | 1,595 | 162 |
-| mh_rseq | 1 | 971 | 121 |
-| mh_lctl | 1 | 712 | 548 |
-| mh_rstc | 1 | 18 | 4 |
+| mh_regs | 1 | 6,555 | 752 |
+| mh_probe | 1 | 1,491 | 160 |
+| mh_rseq | 1 | 921 | 122 |
+| mh_lctl | 1 | 751 | 556 |
+| mh_rstc | 1 | 276 | 18 |
 
-The buffers cost 90% of the cells and 93% of the flip-flops. The two receive
-buffers take 103,472 cells and 16,968 flip-flops, about six cells per stored
+The buffers cost 87% of the cells and 91% of the flip-flops. The two receive
+buffers take 101,754 cells and 16,712 flip-flops, about six cells per stored
 bit, because every bank is eight-way written and read through a 16-row
-multiplexer. The two transmit queues take 36,902 cells, the four crossings
-21,200, and the two channels with their fabric-side receive buffers 21,172.
-The replay buffer sits in the macros. Removing fields that one channel never
-uses and counters wider than their range saved 372 flip-flops in the RTL, but
-the flow had already removed most of them, so its count did not fall (32,627 flip-flops at b921e63).
+multiplexer. The two transmit queues take 35,060 cells, the four crossings
+21,500, and the two channels with their fabric-side receive buffers 20,664.
+The receive buffers and transmit queues keep their storage in the flop
+register file `mh_rf`, and the replay buffer sits in the macros. Removing
+fields that one channel never uses and counters wider than their range saved
+372 flip-flops in the RTL, but the flow had already removed most of them, so
+its count did not fall.
 
-## Layout
+## Physical layout
 
 `make pnr` lays the block out unit by unit with the stock OpenROAD flow and
 the same `syn/config.mk` and `syn/constraints.sdc` as `make synth`, because
@@ -240,28 +272,41 @@ the constraints, or a missing report. Both clocks are constrained at 3,125 ps,
 and every port has its own minimum and maximum delay, with 30% of the period
 given to the unit on the far side. mh_pack and mh_unpack are past the limit,
 so their sub-units are run instead, the receive buffer at 64 beats, half its
-depth in the block.
+depth in the block. A run takes 5 to 65 minutes on four to six cores.
 
-| Run (`make pnr`) | Cells | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | DRC | Unrouted | Result |
-|---|---|---|---|---|---|---|---|---|
-| mh_xing | 5,300 | +501.6 | +43.0 | +884.8 | +16.9 | 0 | 0 | pass |
-| mh_pack_arb | 1,607 | +47.2 | +42.3 | +700.4 | +20.1 | 0 | 0 | pass |
-| mh_retry | 10,325 | +230.7 | +13.0 | +785.4 | -6.8 | 0 | 0 | fails BC hold |
-| mh_rseq | 966 | +1,376.3 | +15.4 | +1,814.9 | +9.1 | 0 | 0 | pass |
-| mh_rstc | 274 | +1,105.7 | +23.5 | +1,188.3 | +12.4 | 0 | 0 | pass |
-| mh_regs | 6,232 | +1,450.0 | +12.9 | +1,852.5 | +6.4 | 0 | 0 | pass |
+| Run (`make pnr`) | RTL | Cells | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | DRC | Unrouted | Result |
+|---|---|---|---|---|---|---|---|---|---|
+| mh_xing | b921e63 | 5,300 | +501.6 | +43.0 | +884.8 | +16.9 | 0 | 0 | pass |
+| mh_pack_arb | b921e63 | 1,607 | +47.2 | +42.3 | +700.4 | +20.1 | 0 | 0 | pass |
+| mh_rseq | a4c1a33 | 966 | +1,376.3 | +15.4 | +1,814.9 | +9.1 | 0 | 0 | pass |
+| mh_rstc | a4c1a33 | 274 | +1,105.7 | +23.5 | +1,188.3 | +12.4 | 0 | 0 | pass |
+| mh_regs | a4c1a33 | 6,232 | +1,450.0 | +12.9 | +1,852.5 | +6.4 | 0 | 0 | pass, under the earlier constraints |
+| mh_lctl | 961c4ed | 751 | +1,764.9 | +6.8 | +1,993.8 | +10.0 | 0 | 0 | pass |
+| mh_probe | 961c4ed | 1,595 | +1,399.4 | +54.6 | +1,822.6 | +22.2 | 0 | 0 | pass |
+| mh_chan, stream | 961c4ed | 10,632 | +535.5 | +37.5 | +933.7 | +18.4 | 0 | 0 | pass |
+| mh_retry | 30d6d60 | 10,378 | +264.2 | +106.3 | +801.3 | +30.6 | 0 | 0 | pass |
 
-The first three runs come from the RTL of revision b921e63 and the last three
-from revision a4c1a33. mh_retry misses hold at BC by 6.8 ps after two
-attempts (the first stopped on routing congestion beside a macro, fixed with
-a wider halo). The path runs from input `i_body[325]` straight to a replay-RAM
-`wd_in` pin with no logic between, and the flow repairs hold after global
-routing but not after detailed routing. In the block, mh_pack's
-clock-to-output delay would be in front of that pin, but no run shows it.
-mh_pack_txq, mh_unpack_rxbuf at 64 beats, both mh_chan runs, mh_lctl and
-mh_probe have no layout result yet. The first mh_lctl and mh_probe runs
-stopped in pin placement because their ports did not fit on the die edge,
-and `syn/config.mk` now spreads those two units.
+mh_retry passed on its fourth attempt, on the present RTL. The first stopped
+on routing congestion beside a macro, fixed with a wider macro halo. The
+second and third missed hold at BC by 6.8 ps and 1.0 ps on a path from an
+input straight to a replay-RAM `wd_in` pin, because the flow repairs hold
+after global routing but not after detailed routing. `syn/config.mk` now
+repairs hold to a margin of 60 ps, which the fourth run kept through detailed
+routing. The runs before it used no margin (up to mh_regs) or 20 ps (mh_lctl,
+mh_probe, mh_chan for the stream channel). mh_chan for the message channel,
+mh_pack_txq and mh_unpack_rxbuf at 64 beats have no layout result.
+
+The mh_regs run predates two corrections to the constraints. The APB crossings were then
+cut outright, and they are now held to one link period. The register block's
+link-side ports (`o_pend_*`, `o_probe_*`, `i_probe_*`) were then matched by
+the APB port pattern and so cut from timing too. The corrected constraints
+were checked on the routed mh_regs database with OpenSTA, where every APB
+crossing and every such port path meets the link period at WC with at least
+1,610 ps to spare, but the unit has not been laid out again. The RTL of the
+other runs has changed since their revisions (the register-file wrapper of the
+queues and receive buffers, the null-drop count, the strobe check against the
+sync pulse and the probe's receive stamp), and `make synth` times the present
+RTL before placement.
 
 The mh_xing run has both clocks at the same period with aligned edges, the
 1/1 case and the tightest, and times the fabric-to-link path from a slot
@@ -273,33 +318,30 @@ and the block's own port-to-port paths.
 
 ## Netlist checks
 
-`make gate` runs the two-die testbench on the synthesized netlist in
-Verilator with the platform's cell models, and the reset of the netlist from
-X in Icarus at 1/1 and 1/4 (the test plan, section Netlist checks, gives the
-rules). On the netlist of revision 39d4f1f, the reset
-from X passes at 1/1 and at 1/4: every control output is known from the first
-edge of its domain that samples its reset low, and the ID read after release
-returns 0x4D480100 without PSLVERR. The two-die testbench passed `gate_1to1`
-(3,012 messages over 2,100 link cycles at 1/1, each checked against the model)
-on the netlist of revision b921e63. It has not been run on the netlist of the
-present RTL. Its build takes about 18 minutes of Verilator at 4.7 GB and 13
-minutes of compiling.
-
+`make gate` runs the two-die testbench on the synthesized netlist in Verilator
+with the platform's cell models, and the reset of the netlist from X in Icarus
+at 1/1 and 1/4 (the test plan, section Netlist checks, gives the rules). On
+the netlist of the Synthesis section, every check passes. The two-die
+testbench runs `gate_1to1`, a 1/1 exchange of 3,010 messages over 2,223 link
+cycles in which every delivered message is checked against the model and every
+word on the wire against zlib's crc32. The reset from X passes at 1/1 and at
+1/4: every control output is known from the first edge of its domain that
+samples its reset low, and the ID read after release returns 0x4D480100
+without PSLVERR. The testbench build takes about 40 minutes of Verilator at
+4.7 GB, and the run about 5 minutes. The one test that reads an RTL register
+by name (`apb_reset`) fails at once on a netlist build, which has no such
+name.
 
 ## Known issues
 
 | Item | Reason |
 |---|---|
-| Layout not complete | `make pnr` has results for six of twelve runs (see Layout). mh_retry misses hold at BC by 6.8 ps on an input-to-macro path after two attempts, and six runs have no result. |
+| Layout not complete | `make pnr` has passed 9 of 12 unit runs (see Physical layout). mh_chan for the message channel, mh_pack_txq and mh_unpack_rxbuf at 64 beats have no result, mh_regs has not been laid out again under the corrected APB constraints, and most passing runs come from earlier revisions of the RTL. |
 | Hold at BC before placement | `make synth` reports -1.9 ps of hold slack at BC on replay-RAM data pins, before clock-tree synthesis and hold repair. |
-| Synthesis figures per unit | The per-unit table comes from revision b921e63, not the present RTL. |
-| Two-die netlist test | `make gate`'s two-die testbench passed on the netlist of revision b921e63 and has not been run on the present one. |
-| Recovery stalls | A flit whose NAK is corrupted too waits for the replay timeout, which stalled the ports of die B for up to 280 link cycles in `top_ratio_change_replay_s2050` (`make test`). No figure of the specification bounds such a stall. The ratio-change tests report it apart from the change's own stall, as the Ratio change section of the specification describes. |
-| Ratio-change stall attribution | The Ratio change section of the specification sets every replay recovery apart from a change's stall, NAK replays included, and counts a gap that waited on a recovery before the apply only from the apply, because the change neither causes nor shortens a recovery. An earlier version of the rule set apart only recoveries that the replay timeout ended and counted such a gap from its beginning. Under that rule 7 of 40 seeds (100 to 139) of `ratio_change_replay` and 3 of 20 of `ratio_change_replay_8_31` exceeded 96 link cycles, by up to 289.6, all with replays in flight before the apply. `top_ratio_change_replay_s111` and `_s112` keep two of those seeds in `make test`. |
-| Crossing cover points at 1/4 | At p = 1 and q > 1 a transmit read never shares a clock event with a receive read, and the last transmit read after a fabric reset comes at the first link edge after it. `mh_xing/r1_4_cover` therefore covers `c_sync_restart_apart` and `c_fab_reset_last_read` in place of `c_sync_restart` and `c_fab_reset_read`, which the 1/1, 3/4 and 7/8 cover tasks reach (`make formal`). |
-| `make formal` time | The crossing proof takes about 11 minutes at four jobs, most of it in the race task at 1/2 and 1/1 (depth 40). |
+| Low-latency class at PHY delay 31 and 32 | `top_lowlat_d32` fails (`make test`, listed known issue). Under stream traffic from the far die, most words return a single credit, and the 63-flit replay window fills once the round trip exceeds it. A low-latency message then waits a link cycle behind a NUL word and arrives in 10 link cycles against the bound of 9 at 1/1. The case passes at PHY delays up to 30. |
+| Recovery stalls | A flit whose NAK is corrupted too waits for the replay timeout, which stalled the ports of die B for up to 280 link cycles in `top_ratio_change_replay_s2050` (`make test`). No figure of the specification bounds such a stall. The ratio-change tests report it apart from the change's own stall. |
+| Ratio-change stall attribution | The Ratio change section of the specification sets every replay recovery apart from a change's stall, NAK replays included, and counts a gap that waited on a recovery before the apply only from the apply, because the change neither causes nor shortens a recovery. An earlier version of the rule set apart only recoveries that the replay timeout ended and counted such a gap from its beginning. Under that rule 7 of 40 seeds (100 to 139) of `ratio_change_replay`, 3 of 20 of `ratio_change_replay_8_31` and 37 of 42,020 soak seeds exceeded 96 link cycles, by up to 289.6, all with replays in flight. `top_ratio_change_replay_s111`, `_s112` and four cases cut down from the soak keep such seeds in `make test`. |
 | Bring-up assumptions | The quiet window assumes in-order delivery, a PHY delay of at most 32 link cycles, and held words delivered within that delay after link-up (the specification, section Bring-up). Each bring-up takes 128 link cycles longer. |
-| Sync to strobe path | The ratio strobe is held back in a link cycle whose sync pulse is wrong, which makes a combinational path from `i_lnk_sync` to `o_ratio_load` and to the receive crossings' write enable. `make synth` has not been run since, so no timing figure covers that path. |
-| Low-latency class at PHY delay 31 and 32 | Under stream traffic from the far die every word is a sequenced flit, most of them returning a single credit, so the 63-flit window fills once the round trip exceeds it. A low-latency message then waits behind NUL words and takes 10 link cycles at 1/1 in `top_lowlat_d32`, against the bound below 9. |
-| Soak testbench fault | The channel model matches a surviving null placeholder to an identical lost one and then closes the window, so the next message fails after a sync error. The model is unchanged. |
-| Fabric reset loss window | The far-direction limit counts the far die's messages on the wire at the link edge that stops the crossings, although a word needs the PHY delay plus 4 link cycles to reach the receive buffer. The testbench therefore accepts the loss of a message that was still on the wire at that edge, which the specification does not allow. |
+| Testbench limits | The fabric-reset loss window accepts a message that was still on the wire when the crossings stopped, and no run reaches its bound of 12 messages. NUL sequence numbers are not checked in tests with corrupted words, CNT_TIMEOUT is bounded from above only by the replay count, and that a ready never waits for its valid is not checked at the top level. The low-latency priority check never met a remote-credit stop or a link cycle without a new flit. The replay-limit cases cover only die A at 7/8 with a limit of 2, and no case sends two limit hits in consecutive link cycles. The unit probe bench does not check that its own transmit reads fall on paired link cycles. |
+| Assertions that cannot fire here | The X checks of `mh_rf` and `mh_ram_sp` do nothing in two-state Verilator, and their range checks are built only for depths that are not a power of two, which the block does not use. |
+| `apb_reset` reads an internal name | `top_apb_reset_*` reads the register file's acknowledge toggle by its Verilator name, because no port shows a write performed one cycle before a link reset request. |
