@@ -50,8 +50,12 @@ export ADDER_MAP_FILE :=
 # The flow repairs hold after global routing but not after detailed routing,
 # which left a replay-RAM data pin of mh_retry 6.8 ps below zero at BC with no
 # margin and 1.0 ps below with 20 ps, so repair to a margin that the detailed
-# route cannot use up
+# route cannot use up. At 60 ps the clock-tree step of mh_chan ran out of hold
+# buffers, so only mh_retry takes the larger margin.
+export HOLD_SLACK_MARGIN = 20
+ifeq ($(DESIGN_NAME),mh_retry)
 export HOLD_SLACK_MARGIN = 60
+endif
 
 export CORE_UTILIZATION = 40
 

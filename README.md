@@ -293,8 +293,12 @@ input straight to a replay-RAM `wd_in` pin, because the flow repairs hold
 after global routing but not after detailed routing. `syn/config.mk` now
 repairs hold to a margin of 60 ps, which the fourth run kept through detailed
 routing. The runs before it used no margin (up to mh_regs) or 20 ps (mh_lctl,
-mh_probe, mh_chan for the stream channel). mh_chan for the message channel,
-mh_pack_txq and mh_unpack_rxbuf at 64 beats have no layout result.
+mh_probe, mh_chan for the stream channel). The one run of mh_chan for the
+message channel, at 60 ps, stopped in clock-tree synthesis when hold repair
+reached the flow's buffer limit (RSZ-0060), so `syn/config.mk` now gives the
+60 ps margin to mh_retry only and 20 ps to the other units. mh_chan for the
+message channel has not been run again, and mh_pack_txq and mh_unpack_rxbuf
+at 64 beats have no layout result.
 
 The mh_regs run predates two corrections to the constraints. The APB crossings were then
 cut outright, and they are now held to one link period. The register block's
@@ -336,7 +340,7 @@ name.
 
 | Item | Reason |
 |---|---|
-| Layout not complete | `make pnr` has passed 9 of 12 unit runs (see Physical layout). mh_chan for the message channel, mh_pack_txq and mh_unpack_rxbuf at 64 beats have no result, mh_regs has not been laid out again under the corrected APB constraints, and most passing runs come from earlier revisions of the RTL. |
+| Layout not complete | `make pnr` has passed 9 of 12 unit runs (see Physical layout). mh_chan for the message channel stopped in clock-tree synthesis on its one run, mh_pack_txq and mh_unpack_rxbuf at 64 beats have no result, mh_regs has not been laid out again under the corrected APB constraints, and most passing runs come from earlier revisions of the RTL. |
 | Hold at BC before placement | `make synth` reports -1.9 ps of hold slack at BC on replay-RAM data pins, before clock-tree synthesis and hold repair. |
 | Low-latency class at PHY delay 31 and 32 | `top_lowlat_d32` fails (`make test`, listed known issue). Under stream traffic from the far die, most words return a single credit, and the 63-flit replay window fills once the round trip exceeds it. A low-latency message then waits a link cycle behind a NUL word and arrives in 10 link cycles against the bound of 9 at 1/1. The case passes at PHY delays up to 30. |
 | Recovery stalls | A flit whose NAK is corrupted too waits for the replay timeout, which stalled the ports of die B for up to 280 link cycles in `top_ratio_change_replay_s2050` (`make test`). No figure of the specification bounds such a stall. The ratio-change tests report it apart from the change's own stall. |
