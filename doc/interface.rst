@@ -13,6 +13,11 @@ sets at run time. Data crosses between the fabric and link clocks at scheduled
 instants only, through short lockstep crossings. There is no asynchronous FIFO
 and no synchronizer on the data path.
 
+Each channel delivers every message exactly once and in the order in which
+its transmit port accepted it, through replays, ratio changes and retrains.
+The two channels are independent, and the order between them is not kept.
+The only losses are those of the resets listed in Resets.
+
 
 Clock domains
 -------------
@@ -47,6 +52,55 @@ APB clock is asynchronous to both.
     axis port <-- mh_chan <-- rx mh_xing <--- mh_unpack <-- mh_retry rx <-- mh_lctl <-- i_phy_rx_*
                   mh_rseq: transfer enables for the four crossings
                   mh_regs: APB4 registers and counters
+
+
+Sizes and limits
+----------------
+
+The sizes below are fixed in ``mh_pkg`` and ``mh_lctl``. The rest of this
+specification refers to them by name.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 64
+
+   * - Name
+     - Value
+     - Meaning
+   * - XING_SLOTS
+     - 4
+     - Slots of each crossing ring
+   * - TXQ_CREDITS
+     - 8
+     - Messages per channel in the link-side transmit queue (TXQ_BEATS = 32
+       beats), one credit per message whatever its length
+   * - RX_BUF_BEATS
+     - 128
+     - Beats per channel in the link-side receive buffer
+   * - RX_CREDITS
+     - 32
+     - Remote credits per channel, one per message of up to four beats
+   * - RXO_MSGS
+     - 8
+     - Messages per channel in the fabric-side receive buffer, counting the
+       port's output register
+   * - Replay buffer
+     - 64
+     - Flits, of which at most 63 are outstanding
+   * - BRINGUP_QUIET
+     - 128
+     - Link cycles after entering INIT in which received words are ignored
+   * - INIT_TIMEOUT
+     - 1,024
+     - Link cycles without a good INIT before a retrain
+   * - RETRAIN_CYCLES
+     - 64
+     - Least number of link cycles that ``o_phy_link_en`` stays low after a
+       drop
+   * - PHY delay D
+     - 0 to 32
+     - Link cycles, the range for which correctness is specified. Full rate
+       at 7/8 on both channels holds up to D = 12 (see Data path timing).
 
 
 Ports
@@ -353,22 +407,24 @@ output while its domain is in reset, with the timing set out in Resets.
 Fabric ports
 ------------
 
+Both fabric ports use the same valid and ready handshake. A transfer takes
+place at a fabric edge at which valid and ready are both high. A transmit
+ready comes from a register and never depends on the valid input, and the
+adapter takes nothing from a transmit port outside a transfer, so a source
+may lower valid or change its data before ready. On receive, valid and the
+data, length, TKEEP and TLAST outputs come from registers. Once valid is high
+it stays high, with every other output of the port stable, until the
+transfer. Note that the ready and valid outputs of both ports are also gated
+by ``i_fab_rst_n``, to close the ports in the first cycle of a fabric reset,
+so there is a combinational path from that input to them.
+
 Message port
 ~~~~~~~~~~~~
 
 A message is one to four 64-bit beats, transferred whole in one handshake on
 the 256-bit port. ``i_msg_tx_len`` gives the length in beats minus one, and
 beat b is in bits [64b+63:64b]. Beats above the length are ignored on
-transmit and are zero on receive. A transfer takes place at a fabric edge
-where valid and ready are both high. ``o_msg_tx_ready`` comes from a register
-and never depends on ``i_msg_tx_valid``. It is also gated by ``i_fab_rst_n``
-so that no transfer is accepted in the first cycle of a fabric reset, which
-makes a path from that reset input to the ready and valid outputs of both
-ports.
-
-On receive, ``o_msg_rx_valid``, ``o_msg_rx_data`` and ``o_msg_rx_len`` come
-from registers. Once valid is high it stays high with stable data and length
-until the message is taken.
+transmit and are zero on receive.
 
 The message class is bits [2:0] of beat 0. It travels as data. When the
 low-latency class is enabled, a message whose class equals the low-latency
@@ -417,12 +473,11 @@ Flow control
 
 A transmit port is ready only when the crossings are running, the channel is
 enabled, no ratio change is draining, and the channel holds a transmit-queue
-credit. There are TXQ_BEATS / 4 = 8 such credits per channel, one per
-message whatever its length. Ready can therefore drop after eight messages
-even when the link is idle, for the short time until the transmit queue has
-passed them on. The fabric-side receive buffer holds RXO_MSGS = 8 messages
-per channel, counting the port's output register. A receive port can hold the
-consumer's ready low for as long as it likes. Nothing is lost, and the other
+credit, of which there are TXQ_CREDITS per channel. Ready can therefore drop
+after TXQ_CREDITS messages even when the link is idle, for the short time
+until the transmit queue has passed them on. The consumer of a receive port
+can hold its ready low for as long as it likes, because the port is backed by
+the fabric-side receive buffer of RXO_MSGS messages. Nothing is lost, and the other
 channel keeps its full rate, because every buffer behind a port is protected
 by credits.
 
@@ -449,7 +504,7 @@ link-side transfer from the next link edge, stops the fabric side within three
 fabric edges through a synchronizer, counts a sync error, and locks again on
 the next sync pulse. It does not drain on the old phase, because after a phase
 slip the old schedule no longer gives a full link period. Messages in the
-crossings at that moment may be lost, at most XING_SLOTS = 4 per crossing. A
+crossings at that moment may be lost, at most XING_SLOTS per crossing. A
 pulse one cycle late counts two sync errors, one for the missing pulse and one
 for the late one. In the first link cycle after a ratio strobe, the adapter
 also checks that ``i_ratio_p`` and ``i_ratio_q`` show the ratio it strobed,
@@ -497,7 +552,7 @@ transfer enables of each kind per q link cycles, so every path between the
 link and fabric domains that carries data has a full link period, which is the
 timing constraint that static timing checks for the fabric clock.
 
-Each crossing is a ring of XING_SLOTS = 4 slots. The fabric side writes or
+Each crossing is a ring of XING_SLOTS slots. The fabric side writes or
 reads the slot of fabric edge j, and the link side reads or writes the same
 slot at the paired link edge. Every slot carries its write index, and a
 reader ignores a slot that was not written for the index it expects. A
@@ -632,7 +687,7 @@ Sequence numbers and acknowledgement
 
 Sequence numbers are 6 bits wide. A side may have at most 63 sequenced flits
 outstanding (sent and not yet acknowledged), and it keeps every outstanding
-flit in its 64-entry replay buffer. Every flit that it sends, NUL and replay
+flit in its replay buffer. Every flit that it sends, NUL and replay
 included, carries the current ack and nak.
 
 A receiver keeps the sequence number it expects next, exp, and handles a word
@@ -726,9 +781,8 @@ and the next new sequence number otherwise.
 Credits
 ~~~~~~~
 
-Each channel's receive buffer holds RX_BUF_BEATS = 128 beats. Remote credits
-count messages, RX_CREDITS = 32 per channel, and one credit covers a message
-of up to four beats. The sender spends a credit at a message's first beat.
+Each channel has RX_BUF_BEATS of receive buffer and RX_CREDITS remote
+credits, so one credit covers a message of up to four beats. The sender spends a credit at a message's first beat.
 The receiver returns a credit when the message leaves its receive buffer, in
 the credit fields of its next sequenced flits, at most three per channel per
 flit. A flit is sequenced when it carries a beat or a credit return. Credit
@@ -748,7 +802,7 @@ waits for ``i_phy_link_up``. It then sends INIT words until it is active.
 Words received while ``i_phy_link_up`` is low are ignored.
 
 #. Each side sends INIT with its fresh flag and cleaned = 0.
-#. For BRINGUP_QUIET = 128 link cycles after it enters INIT, a side ignores
+#. For BRINGUP_QUIET link cycles after it enters INIT, a side ignores
    every received word. CRC errors and reserved formats are still reported.
 #. On the first good INIT after the quiet window, a side decides whether the
    bring-up is fresh. It is fresh when either INIT so far carries fresh = 1
@@ -760,7 +814,7 @@ Words received while ``i_phy_link_up`` is low are ignored.
 #. A side that becomes active clears its fresh flag. Without a fresh
    bring-up, it replays its outstanding flits from the far side's exp_seq.
 
-A side that receives no good INIT for 1,024 link cycles while in INIT or
+A side that receives no good INIT for INIT_TIMEOUT link cycles while in INIT or
 CLEANED retrains. The INITs that it ignores in the quiet window do not count.
 An active side ignores an INIT with cleaned = 1, which is a late copy from
 the same bring-up, and retrains on an INIT with cleaned = 0, which shows that
@@ -794,14 +848,14 @@ The clean-up of a fresh bring-up is done once per bring-up:
 Messages that were complete in a receive buffer, and messages queued for
 transmit whose first beat was not yet sent, are kept.
 
-The link-enable output stays low for at least 64 link cycles after every drop,
+The link-enable output stays low for at least RETRAIN_CYCLES after every drop,
 including the first enable after a link-domain reset. Clearing LINK_EN sends
 the link to the DOWN state at once and is not counted as a retrain.
 
 Retrain
 ~~~~~~~
 
-A retrain drops ``o_phy_link_en`` for at least 64 link cycles and then repeats
+A retrain drops ``o_phy_link_en`` for at least RETRAIN_CYCLES and then repeats
 bring-up. Its causes are a fall of ``i_phy_link_up``, a software request, a
 protocol error and the replay limit. They act in the INIT, CLEANED and ACTIVE
 states. In WAIT_UP only a software request retrains, and in DOWN and RETRAIN
@@ -998,9 +1052,9 @@ uncontended messages at one ratio pair and one sync phase see identical
 latency, because every step is a fixed schedule.
 
 Full rate at 7/8 on both channels needs a credit loop of about 2D + 12 link
-cycles to be covered by RX_CREDITS = 32, which holds for a PHY delay D of up
-to 12 link cycles. Beyond that the adapter still delivers everything, at a
-lower rate. Correctness is specified for D up to 32.
+cycles to be covered by RX_CREDITS, which limits it to the PHY delays given in
+Sizes and limits. Beyond them the adapter still delivers everything, at a
+lower rate.
 
 
 Arbitration
@@ -1053,8 +1107,8 @@ and to the order of its channel.
 Ratio change
 ------------
 
-A ratio change is local to one die. Software writes the shadow ratio and then
-writes apply. An invalid ratio is refused with RATIO_ERR.INVALID set and the
+A ratio change is local to one die. You write the new ratio to RATIO_SHADOW
+and then write 1 to RATIO_APPLY. An invalid ratio is refused with RATIO_ERR.INVALID set and the
 old ratio kept. A ratio is invalid when p = 0, p > q, q > 32, 4p < q, or p/q is
 not in lowest terms (2/4 and 16/32 are refused). A valid ratio is copied to the
 pending register, and only that copy is loaded. While a change is pending, a
@@ -1130,9 +1184,11 @@ Each domain has its own reset, and each can be reset alone.
        crossings, link state, the register file
      - The transmit ports stop accepting before the link logic enters reset,
        and accept again only once the crossings have restarted at the running
-       ratio. The far die sees a fresh INIT and cleans up.
+       ratio. The fabric-side receive buffers keep their messages, and the
+       receive ports go on presenting them. The far die sees a fresh INIT and
+       cleans up.
    * - fabric
-     - The fabric-side receive buffers (up to RXO_MSGS = 8 messages per
+     - The fabric-side receive buffers (up to RXO_MSGS messages per
        channel) and the messages in the crossings
      - The link side stops the crossings, holds delivery in its receive
        buffers and keeps the link up. The crossings restart at a boundary
@@ -1143,7 +1199,7 @@ Each domain has its own reset, and each can be reset alone.
 
 A link-domain reset of die X may lose the messages in X's transmit queues and
 replay buffer that die Y had not yet accepted, and Y's messages that had
-reached a flit but were not yet delivered to X's fabric port. Every other
+reached a flit but were not yet in X's fabric-side receive buffer. Every other
 message arrives exactly once and in order.
 
 A fabric-domain reset of any length, even one fabric cycle, reaches the link
@@ -1213,15 +1269,18 @@ Registers
 
 The APB4 slave decodes a 4 KB space of 32-bit registers. Only whole words are
 decoded, so PADDR[1:0] is ignored, and PSTRB applies to every writable field.
-PPROT is accepted and ignored. An access to an unmapped word and a write to a
-read-only register end with PSLVERR and change nothing, and so does an access
-that meets a link-domain reset (see Resets). The register file sits in the link
-domain and is reached through a request and acknowledge handshake, so PREADY
-is low for a few cycles of both clocks on every access. After either side's
-reset, the two sides run a reset handshake (see Resets) before any access
-proceeds, and an access meanwhile waits with PREADY low. An access ends with
-PSLVERR once it has seen the link domain in reset for 8 APB cycles. An access
-cut short by an APB reset may or may not have been performed.
+PPROT is accepted and ignored. The register file sits in the link domain and
+is reached through a request and acknowledge handshake, so PREADY is low for a
+few cycles of both clocks on every access. The register file performs one
+access at a time, in one link cycle, and a read returns the register as it
+stood at the start of that link cycle.
+
+An access to an unmapped word and a write to a read-only register end with
+PSLVERR and change nothing, and so does an access that meets a link-domain
+reset (see Resets). PRDATA is zero in the PREADY cycle of a write and of every
+access that ends with PSLVERR. After a reset of either domain, an access waits
+with PREADY low for the reset handshake of Resets. An access cut short by an
+APB reset may or may not have been performed.
 
 The access types are RO (read-only), RW (read and write), W1C (a 1 written to
 a bit clears it, a 0 leaves it) and WO (a 1 written to the bit acts once, and
@@ -1229,10 +1288,10 @@ the bit reads as 0). A register with a WO field is not read-only. Bits that
 the table below does not list read as 0 in every register. A write to such a
 bit is ignored, and it does not end with PSLVERR unless the register is
 read-only. A reset value of live means that the field follows the hardware
-state and has no reset value of its own. The counters at 0x100 to 0x134 are 32-bit event counters that
-saturate at 0xFFFFFFFF, and a write loads the counter. The C header
-``sw/mh_d2d_regs.h`` defines every offset and field, and the reset values of
-the configuration registers.
+state and has no reset value of its own. The counters at 0x100 to 0x134 are
+32-bit event counters that saturate at 0xFFFFFFFF, and a write loads the
+bytes that PSTRB selects. You will find every offset, field and configuration
+reset value in the C header ``sw/mh_d2d_regs.h``.
 
 .. list-table::
    :header-rows: 1
@@ -1866,7 +1925,7 @@ Resets).
    * - INIT with cleaned = 0 received while active, and any retrain cause
        above
      - The retrain wins. The link goes to RETRAIN, not INIT, so
-       ``o_phy_link_en`` drops for at least 64 link cycles, and CNT_RETRAIN
+       ``o_phy_link_en`` drops for at least RETRAIN_CYCLES, and CNT_RETRAIN
        counts one retrain.
    * - LINK_EN cleared, and a retrain cause, RETRAIN = 1 in the same write or
        an INIT restart
@@ -1902,3 +1961,10 @@ Resets).
    * - an event counter written by APB and its event
      - The counter loads the written value plus the event count, and
        saturates at 0xFFFFFFFF.
+   * - a register read, and a hardware event or state change of a field it
+       returns
+     - The read returns the value from before the event. The event shows in
+       the next read.
+   * - messages of both channels ready in one link cycle
+     - The arbitration of Arbitration decides. Each channel keeps its own
+       order, and the order between the channels is free.
