@@ -559,7 +559,7 @@ Resets and registers
      - ``top_reset_full_apb_7_8``, ``top_reset_full_apb_1_4``
      - ``c_apb_access_after_apb_reset``
    * - APB access while the link domain is in reset
-     - no test at the top level
+     - ``top_apb_reset_1_1``, ``top_apb_reset_7_8``
      - ``c_apb_access_in_link_reset``
    * - PSLVERR on an unmapped address
      - ``unit_regs``
@@ -701,9 +701,10 @@ In ``top_sync_after_reset_8_31`` and ``top_sync_after_reset_3_4`` the first
 sync pulse after a link reset of an idle die comes 15 or 2 link cycles after
 the boundary. The die locks at that phase, and the next pulse must give
 exactly one sync error and a new lock, after which the traffic must arrive in
-full. The seeds 111 and 112 of ``top_ratio_change_replay`` are listed known
-issues, because a stall that begins before the apply, while replays are in
-flight, counts against the change and exceeds the 96 link cycles.
+full. ``top_ratio_change_replay_s111`` and ``top_ratio_change_replay_s112``
+keep two seeds whose stall begins before the apply while replays are in
+flight. They pass because the stall rule of the specification counts such a
+gap against the change only from the apply.
 
 Note that 1/4 cannot be written with q = 31, so the q = 31 case runs at 8/31,
 the nearest legal ratio above 1/4. ``c_crc_err_open_msg`` is reached when a
@@ -770,6 +771,34 @@ a property. A task fails the run unless it passes, or it finds a
 counterexample and is listed in ``formal/known_issues``.
 
 The sequencer proof checks ``mh_rseq`` with ``mh_rstc`` at ten fixed ratios.
+It runs on the link clock alone, so its depth counts link cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Tasks of ``formal/mh_rseq.sby``
+     - Kind
+     - Depth, link cycles
+     - Count
+   * - ``r1_1``, ``r1_2``, ``r2_3``, ``r3_4``, ``r5_7``, ``r7_8``, ``r1_4``,
+       ``r3_5``
+     - bmc
+     - 80
+     - 8
+   * - ``r8_31``, ``r31_32``
+     - bmc
+     - 200
+     - 2
+   * - ``r1_1_cover``, ``r7_8_cover``
+     - cover
+     - 80
+     - 2
+   * - ``r31_32_cover``
+     - cover
+     - 200
+     - 1
+
 The crossing proof connects ``mh_rstc``, ``mh_rseq`` and both ``mh_xing``
 crossings to a clock generator model that follows the contract in the
 interface specification. Its ratio runs from a boundary on once
