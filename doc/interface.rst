@@ -1009,6 +1009,8 @@ The checkers leave out the following:
   accesses in the safety checker, and progress after resets of both sides
 - accesses more than one launch apart, because only two access identifiers
   are told apart
+- the hold of every access from the first link edge of a link reset request
+  (see Resets), which the model does not contain
 
 At four flush steps the safety checker finds a stale echo that lets an old
 toggle through, so an access is executed after it completed or completes
@@ -1828,7 +1830,7 @@ Each half is rounded down to a multiple of 1/32 link cycle, so PROBE_TX of the
 transmitting die plus PROBE_RX of the receiving die is between L - 60/992 and
 L link cycles for an end-to-end latency of L link cycles without the PHY delay.
 A done bit rises up to 8 link cycles after its event, and the halves wrap at
-65,536 link cycles.
+65,536 link cycles. PROBE_TX and PROBE_RX read 0 while their done bit is 0.
 
 The marker can wait in the receiving die's fabric-side buffer behind earlier
 messages while the port is not ready, and PROBE_RX includes that wait. The
@@ -1854,7 +1856,8 @@ Errors
    * - reserved fmt with good CRC
      - discard, retrain
      - CNT_PROTO_ERR, ERR_STATUS.PROTO
-   * - ack outside the window
+   * - ack outside the window, or a bring-up exp_seq whose ack (exp_seq - 1)
+       is outside it
      - ignore the ack, retrain
      - CNT_PROTO_ERR, ERR_STATUS.PROTO
    * - credits returned beyond RX_CREDITS
@@ -1879,7 +1882,10 @@ Errors
      - nothing
 
 Every error that sets an ERR_STATUS bit also sets IRQ_STATUS.ERR, and a
-refused ratio request is no exception.
+refused ratio request is no exception. CNT_PROTO_ERR counts two sources
+apart, so it can grow by two in one link cycle: a reserved fmt or a bad ack,
+and a credit overflow, which counts once whether one channel or both
+overflow.
 
 
 Simultaneous events

@@ -761,6 +761,60 @@ and ``top_init_restart_both_d32`` instead, which deliver an INIT marked not
 cleaned to one active die or to both in the same link cycle.
 
 
+Random soak
+-----------
+
+``dv/tests/soak.py`` runs random cases of the two-die testbench over ratios,
+PHY delays, corruption rates, traffic, ratio changes and resets, each on its
+own seed. No make target runs it, and it is not part of ``make test``. The
+soaks below ran on fixed seeds, and every failure was traced.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 56
+
+   * - Run and seeds
+     - Cases
+     - Failures and causes
+   * - first soak, seeds not recorded
+     - 614
+     - 4, traced to the testbench, the model and two assertion windows
+   * - second soak, 300000 to 308399 without 304396 to 304399
+     - 8,396
+     - 15, traced to the testbench and the model
+   * - rerun, 308400 to 317399, on the corrected testbench
+     - 9,000
+     - none
+   * - third soak, 200000 to 242019, on the testbench before those
+       corrections
+     - 42,020
+     - 47, none with lost or corrupted data, as listed below
+   * - reset rerun, 400000 to 400299 and 410000 to 412999, on the corrected
+       testbench
+     - 3,300
+     - none
+
+The second soak lifted three testbench limits: NAK replays during a ratio
+change at corruption rates up to one word in 30, split-message link resets at
+any ratio pair and PHY delay, and link resets of one to three cycles under
+full queues. The 47 failures of the 42,020 cases were these:
+
+- 37 ratio-change stalls over 96 link cycles, each with a replay recovery in
+  the gap. Four cases cut down from them (``top_ratio_change_nak_d31``,
+  ``top_ratio_change_timeout_open``, ``top_ratio_change_timeout_closed`` and
+  ``top_ratio_change_nak_timeout_d30``) show the same gap without a change,
+  and they pass under the stall rule of the specification, which sets replay
+  recoveries apart. The other 33 seeds were not run again.
+- 2 low-latency messages one link cycle over the bound at PHY delay 32, kept
+  as ``top_lowlat_d32``, a listed known issue.
+- 6 fabric resets with a slow far die at PHY delays of 1 to 3, in which the
+  testbench fixed the loss window at the reset request instead of at the
+  crossing stop. The corrected testbench passes all six, and two of them are
+  ``top_reset_fabric_slow_far_8_31`` and ``top_reset_fabric_slow_far_5_18``.
+- 2 sync-error runs (seeds 211706 and 227456) in which the model matched two
+  identical null placeholders to each other. Both pass on the present model.
+
+
 Formal proofs
 -------------
 

@@ -47,7 +47,7 @@
 /* ID */
 #define MH_ID_VALUE 0x4D480100u
 
-/* CTRL */
+/* CTRL, RETRAIN acts once per 1 written and reads as 0 */
 #define MH_CTRL_LINK_EN_SHIFT 0u
 #define MH_CTRL_LINK_EN_MASK  0x00000001u
 #define MH_CTRL_RETRAIN_SHIFT 1u
@@ -142,7 +142,7 @@
 #define MH_ERR_RATIO_MASK        0x00000010u
 #define MH_ERR_ALL_MASK          0x0000001Fu
 
-/* PROBE_CTRL; ARM is a write-one pulse that reads as zero */
+/* PROBE_CTRL, ARM acts once per 1 written and reads as 0 */
 #define MH_PROBE_ARM_MASK      0x00000001u
 #define MH_PROBE_CHANNEL_SHIFT 4u
 #define MH_PROBE_CHANNEL_MASK  0x00000010u
@@ -153,7 +153,7 @@
 #define MH_PROBE_TX_DONE_MASK 0x00000001u
 #define MH_PROBE_RX_DONE_MASK 0x00000002u
 
-/* PROBE_TX and PROBE_RX, in 1/32 link cycles, rounded down */
+/* PROBE_TX and PROBE_RX, in 1/32 link cycle, 0 until done */
 #define MH_PROBE_TIME_MASK   0x001FFFFFu
 #define MH_PROBE_FRAC_SHIFT  0u
 #define MH_PROBE_FRAC_MASK   0x0000001Fu

@@ -19,7 +19,7 @@ because `make pnr` has not passed every unit run (see Physical layout).
  axis port <-- mh_chan <-- rx mh_xing <--- mh_unpack <-- mh_retry (check) <-- mh_lctl <-- i_phy_rx_*
                mh_rseq: Bresenham transfer enables for all four crossings
                mh_rstc: link reset applied once the fabric ports are closed
-               mh_regs: APB4 registers, counters, interrupt (APB clock)
+               mh_regs: APB4 front end (APB clock), register file, counters, interrupt
                mh_probe: latency probe
 ```
 
@@ -64,8 +64,13 @@ plan is kept in `doc/design_review.rst`, and the test plan in
 ## Build and test
 
 You need Verilator 5.052 or later, slang, Yosys with the slang front end,
-SymbiYosys with yices, a C++ compiler, Python 3 and zlib. The CI entry point
-`.ci/run` installs the Debian packages it uses and runs the test command:
+SymbiYosys with yices, a C++ compiler, Python 3 and zlib. `make lint` and the
+layout, synthesis and netlist targets also need `FLOW_HOME` set to the
+OpenROAD flow with its ASAP7 platform, `make model` needs rumur, and `make
+gate` needs Icarus Verilog. The CI entry point
+`.ci/run` installs the Debian packages it uses and runs `make lint`, `elab`,
+`test`, `formal`, `coverage` and `mutants` as one step each, ending with a
+line `N passed, N failed`. You can run the same targets by hand:
 
 ```
 make lint elab test formal coverage mutants
@@ -88,9 +93,9 @@ make lint elab test formal coverage mutants
 
 Each test writes its log to `build/logs/`. A test named in
 `dv/tests/known_issues`, or a proof task named in `formal/known_issues`, still
-runs, but its failure does not fail the run. `dv/tests/soak.py` runs random
-cases over ratios, delays, corruption, traffic, ratio changes and resets, and
-is not part of `make test`.
+runs, but its failure does not fail the run. The random soak runs as
+`dv/tests/soak.py RUNS FIRST_SEED JOBS` on the testbench that `make test`
+builds.
 
 ## Measured results
 
@@ -113,94 +118,27 @@ measured on the wire after zlib's CRC check of every word.
 
 The transaction-level model in `dv/model/` was written from the specification
 without the RTL. It predicts every delivered message per channel, the losses
-that each reset may cause and the latency bounds, and it checks every word on
-the wire with zlib's crc32. Every test starts from random initial state with
-assertions on, including the block invariants at the end of `mh_d2d`
-(remote and local credits never exceed the buffers they protect, and every
-crossing read finds the slot written for its index).
+that each reset may cause and the latency bounds, and the testbench checks
+every word on the wire with zlib's crc32. Every test starts from random
+initial state with assertions on, including the block invariants at the end
+of `mh_d2d`. The test plan names the test and cover point of each feature.
 
-`make test` runs 9 unit tests and 150 top-level cases, one of them a listed
-known issue (see Known issues). They cover traffic at fractional ratio
-pairs, corruption and replay, a NAK or an ack meeting the replay timeout in
-one cycle, the replay timer held through a replay, a corrupted idle word
-followed by a corrupted flit, the replay limit with its retrain and a second
-one after the bring-up, sequence wrap, PHY delays from 0 to 32, bring-up with
-skew, corrupted INITs and words held across a link drop, retrain causes, a
-LINK_EN clear together with a retrain request, ratio changes with replays in
-flight, fabric resets while a ratio change is pending, sync faults at high and
-low ratios and one followed by a link reset, each reset alone in mid-traffic
-with full queues and a transfer on every port in the first cycle after it, an
-APB write that meets a link reset request, dropped null transfers across a
-fabric reset, one- and two-cycle link resets, a first sync pulse after a link
-reset in a wrong link cycle, and link-domain outputs checked quiet from the
-first reset edge. The weight cases use shares that both ports can reach and
-are held to 0.001. The low-latency cases check on the wire that every flit
-body built while a low-latency beat is sendable gives the message channel the
-priority of the Arbitration section. The latency probe is checked half by half
-against the testbench's own time stamps, also with the marker queued behind a
-message on a blocked port. Every traffic and ratio-change case compares the
-CRC-error, NAK, replay and replayed-flit counters with the words on the wire.
+| Check | Make target | Result |
+|---|---|---|
+| Unit and top-level tests | `make test` | 9 unit tests and 150 top-level cases, of which `top_lowlat_d32` is a listed known issue |
+| Sequencer proofs with the reset controller | `make formal` | 13 tasks at 10 ratios, bounded at 80 link cycles (200 at 8/31 and 31/32), in 79 s |
+| Crossing proofs with the sequencer and the ratio-change drain | `make formal` | 26 tasks at 7 ratios and through changes between 2/3 and 3/4 and between 1/2 and 1/1, in 632 s at four jobs |
+| Line, branch and cover-point coverage | `make coverage` | 99.8% of lines (1,410 of 1,413), 99.7% of branches (1,472 of 1,476), all 58 cover points of the test plan |
+| Mutants | `make mutants` | 27 of 30 killed, m16 proved equivalent by `dv/mutants/proofs/prove_m16.sh`, m12 and m28 waived with the reasons in `dv/mutants/table.tsv` |
+| Link protocol and register crossing models | `make model` | every checker decides within five minutes, and the runs that must fail do |
+| Random soak | none, run by `dv/tests/soak.py` | three soaks on fixed seeds, every failure traced, with the counts and causes in the test plan |
 
-Three random soaks (`dv/tests/soak.py`) ran on fixed seeds. The first, of 614
-cases, found four failures, traced to the testbench, the model and two
-assertion windows. The second lifted three testbench limits (NAK replays
-during a ratio change at corruption rates up to one word in 30, split-message
-link resets at any ratio pair and PHY delay, and link resets of one to three
-cycles under full queues). Its 15 failures in 8,396 cases (seeds 300000 to
-308399, without 304396 to 304399) were traced to the testbench and the model,
-and on the corrected testbench 9,000 more cases passed (seeds 308400 to
-317399). The third ran 42,020 cases of every kind (seeds 200000 to 242019) on
-the testbench before those corrections and found 47 failures, none with lost
-or corrupted data:
-
-- 37 ratio-change stalls over 96 link cycles, each with a replay recovery in
-  the gap. Four cases cut down from them (`top_ratio_change_nak_d31`,
-  `_timeout_open`, `_timeout_closed`, `_nak_timeout_d30`) show the same gap
-  without a change, and they pass under the stall rule of the specification,
-  which sets replay recoveries apart. The other 33 seeds were not rerun.
-- 2 low-latency messages one link cycle over the bound at PHY delay 32, kept
-  as `top_lowlat_d32` (a listed known issue).
-- 6 fabric resets with a slow far die at PHY delays of 1 to 3, in which the
-  testbench fixed the loss window at the reset request instead of at the
-  crossing stop. The corrected testbench passes all six, two of them are cases
-  in the list (`top_reset_fabric_slow_far_*`), and 3,300 more random reset
-  cases passed on it (seeds 400000 to 400299 and 410000 to 412999).
-- 2 sync-error runs in which the model matched two identical null
-  placeholders to each other. Both seeds (211706, 227456) pass on the present
-  model.
-
-`make formal` runs bounded proofs. The sequencer with the reset controller is
-proved at 10 ratios (depth 80 link cycles, 200 at 8/31 and 31/32), 13 tasks in
-79 s. The crossings are proved with the sequencer, the ratio-change drain and
-a clock generator model that follows `o_ratio_load`, at 1/1, 1/2, 2/3, 3/4,
-1/4, 3/5 and 7/8 and through ratio changes between 2/3 and 3/4 and between
-1/2 and 1/1 in both directions, with up to three resets, missing or
-wrong-phase sync pulses, or ratio changes per trace, 26 tasks in 632 s at four
-jobs. Two tasks aim at a late sync pulse before a ratio load and at a link
-reset between a planned load and its strobe. At p = 1 and q > 1 a transmit
-read never shares a clock event with a receive read, so the 1/4 cover task
-reaches the nearest form of two cover points that need one (the test plan,
-section Formal proofs). The depth of each task is in the test plan.
-
-`make coverage` reaches 99.8% of the RTL's lines (1,410 of 1,413) and 99.7% of
-its branches (1,472 of 1,476) over the whole test list, with the assertion
-blocks excluded, and every one of the 58 cover points of the test plan. `make
-mutants` applies 30 deliberate one-line faults drawn from the RTL to copies.
-Of these, 27 are killed by their tests, one survivor is proved equivalent by a miter
-proof (`dv/mutants/proofs/prove_m16.sh`), and two are waived with the reasons
-given in `dv/mutants/table.tsv`. Mutant m19 left the table when its line went
-with the transmit queue's storage into `mh_rf`, and m32 was drawn in its
-place.
-
-`make model` checks the replay, acknowledgement, credit and bring-up protocol
-with words in flight across restarts and link drops, its transmit-receive
-pipeline, and the register crossing handshake in rumur. Every checker decides
-within five minutes, and two checkers without the bring-up quiet window find
-the stale-word failures that the window prevents. A pipeline checker whose NAK
-episodes end on any good word must find a second NAK for one loss. The
-register crossing model does not model the stop that now holds an access
-while a link reset is requested. What the models found and what they leave
-out is in `doc/interface.rst`, section Model-checked rules.
+Mutants m19 and m20 are not in the table. The line of m19 went when the
+transmit queue's storage moved into `mh_rf`, and m32 was drawn in its place.
+m20 left the table when the mutant runner was added, with no recorded reason,
+and m31 was drawn in round 2. The bounded proofs, the rumur models and the
+soak leave out what the test plan and the specification's Model-checked rules
+list.
 
 ## Synthesis
 
