@@ -1115,7 +1115,8 @@ old ratio kept. A ratio is invalid when p = 0, p > q, q > 32, 4p < q, or p/q is
 not in lowest terms (2/4 and 16/32 are refused). A valid ratio is copied to the
 pending register, and only that copy is loaded. While a change is pending, a
 write to the shadow ratio and a second apply are refused with RATIO_ERR.BUSY
-set, and the shadow and pending ratios keep their values.
+set, and the shadow and pending ratios keep their values. A refused write
+still ends without PSLVERR.
 
 While the change is pending the adapter holds both transmit ports not ready and
 stops writing the receive crossings. Once every slot written before the hold
@@ -1882,10 +1883,9 @@ Errors
      - nothing
 
 Every error that sets an ERR_STATUS bit also sets IRQ_STATUS.ERR, and a
-refused ratio request is no exception. CNT_PROTO_ERR counts two sources
-apart, so it can grow by two in one link cycle: a reserved fmt or a bad ack,
-and a credit overflow, which counts once whether one channel or both
-overflow.
+refused ratio request is no exception. CNT_PROTO_ERR counts a reserved fmt
+or a bad ack apart from a credit overflow, so it can grow by two in one link
+cycle. A credit overflow counts once whether one channel or both overflow.
 
 
 Simultaneous events
