@@ -748,6 +748,12 @@ cycle after its trigger with one NUL, then sends one flit per link cycle and
 skips flits that are acknowledged meanwhile. A new trigger during a replay
 restarts it. A lost NAK is recovered by the timeout.
 
+A NAK or a bring-up replay request whose start is the next new sequence
+number finds no flit to resend, so it starts no replay and holds back no new
+flit. CNT_REPLAY does not count it, and it does not count towards
+REPLAY_LIMIT. CNT_NAK_RCVD still counts such a NAK, which follows a corrupted
+word while the sender was idle.
+
 The timer runs only while flits are outstanding and the link is active, and a
 REPLAY_TIMEOUT of 0 is taken as 256. With a REPLAY_LIMIT of L, the (L+1)-th NAK
 or timeout replay since the count last cleared starts and requests a retrain.

@@ -353,10 +353,10 @@ in full after the bring-up replay. A count that survived the retrain would
 have retrained the link at the first of them. The quiet-window check does not
 apply to this case, because it corrupts the bring-up replay on purpose.
 
-The specification does not say whether a bring-up replay with no flit to
-resend starts, so CNT_REPLAY of a die in that position may read one above
-the wire. No test provokes limit hits in consecutive link cycles, which
-CNT_REPLAY_LIMIT counts once.
+A bring-up replay with no flit to resend does not start (the specification,
+section Replay), but the tests still let CNT_REPLAY of a die in that position
+read one above the wire. No test provokes limit hits in consecutive link
+cycles, which CNT_REPLAY_LIMIT counts once.
 
 
 Bring-up and retrain
