@@ -16,7 +16,8 @@ and no synchronizer on the data path.
 Each channel delivers every message exactly once and in the order in which
 its transmit port accepted it, through replays, ratio changes and retrains.
 The two channels are independent, and the order between them is not kept.
-The only losses are those of the resets listed in Resets.
+Messages are lost only through a reset (see Resets) or a sync error (see
+Clocks, ratios and the sync pulse).
 
 
 Clock domains
