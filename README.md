@@ -118,8 +118,8 @@ measured on the wire after zlib's CRC check of every word.
 
 The transaction-level model in `dv/model/` was written from the specification
 without the RTL. It predicts every delivered message per channel, the losses
-that each reset may cause and the latency bounds, and the testbench checks
-every word on the wire with zlib's crc32. Every test starts from random
+that each reset may cause and the latency bounds, and it checks every word on
+the wire with zlib's crc32. Every test starts from random
 initial state with assertions on, including the block invariants at the end
 of `mh_d2d`. The test plan names the test and cover point of each feature.
 
