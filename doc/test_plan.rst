@@ -353,10 +353,10 @@ in full after the bring-up replay. A count that survived the retrain would
 have retrained the link at the first of them. The quiet-window check does not
 apply to this case, because it corrupts the bring-up replay on purpose.
 
-The specification does not say whether a bring-up replay with no flit to
-resend starts, so CNT_REPLAY of a die in that position may read one above
-the wire. No test provokes limit hits in consecutive link cycles, which
-CNT_REPLAY_LIMIT counts once.
+A bring-up replay with no flit to resend does not start (the specification,
+section Replay), but the tests still let CNT_REPLAY of a die in that position
+read one above the wire. No test provokes limit hits in consecutive link
+cycles, which CNT_REPLAY_LIMIT counts once.
 
 
 Bring-up and retrain
@@ -559,7 +559,7 @@ Resets and registers
      - ``top_reset_full_apb_7_8``, ``top_reset_full_apb_1_4``
      - ``c_apb_access_after_apb_reset``
    * - APB access while the link domain is in reset
-     - no test at the top level
+     - ``top_apb_reset_1_1``, ``top_apb_reset_7_8``
      - ``c_apb_access_in_link_reset``
    * - PSLVERR on an unmapped address
      - ``unit_regs``
@@ -701,9 +701,10 @@ In ``top_sync_after_reset_8_31`` and ``top_sync_after_reset_3_4`` the first
 sync pulse after a link reset of an idle die comes 15 or 2 link cycles after
 the boundary. The die locks at that phase, and the next pulse must give
 exactly one sync error and a new lock, after which the traffic must arrive in
-full. The seeds 111 and 112 of ``top_ratio_change_replay`` are listed known
-issues, because a stall that begins before the apply, while replays are in
-flight, counts against the change and exceeds the 96 link cycles.
+full. ``top_ratio_change_replay_s111`` and ``top_ratio_change_replay_s112``
+keep two seeds whose stall begins before the apply while replays are in
+flight. They pass because the stall rule of the specification counts such a
+gap against the change only from the apply.
 
 Note that 1/4 cannot be written with q = 31, so the q = 31 case runs at 8/31,
 the nearest legal ratio above 1/4. ``c_crc_err_open_msg`` is reached when a
@@ -760,6 +761,60 @@ and ``top_init_restart_both_d32`` instead, which deliver an INIT marked not
 cleaned to one active die or to both in the same link cycle.
 
 
+Random soak
+-----------
+
+``dv/tests/soak.py`` runs random cases of the two-die testbench over ratios,
+PHY delays, corruption rates, traffic, ratio changes and resets, each on its
+own seed. No make target runs it, and it is not part of ``make test``. The
+soaks below ran on fixed seeds, and every failure was traced.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 56
+
+   * - Run and seeds
+     - Cases
+     - Failures and causes
+   * - first soak, seeds not recorded
+     - 614
+     - 4, traced to the testbench, the model and two assertion windows
+   * - second soak, 300000 to 308399 without 304396 to 304399
+     - 8,396
+     - 15, traced to the testbench and the model
+   * - rerun, 308400 to 317399, on the corrected testbench
+     - 9,000
+     - none
+   * - third soak, 200000 to 242019, on the testbench before those
+       corrections
+     - 42,020
+     - 47, none with lost or corrupted data, as listed below
+   * - reset rerun, 400000 to 400299 and 410000 to 412999, on the corrected
+       testbench
+     - 3,300
+     - none
+
+The second soak lifted three testbench limits: NAK replays during a ratio
+change at corruption rates up to one word in 30, split-message link resets at
+any ratio pair and PHY delay, and link resets of one to three cycles under
+full queues. The 47 failures of the 42,020 cases were these:
+
+- 37 ratio-change stalls over 96 link cycles, each with a replay recovery in
+  the gap. Four cases cut down from them (``top_ratio_change_nak_d31``,
+  ``top_ratio_change_timeout_open``, ``top_ratio_change_timeout_closed`` and
+  ``top_ratio_change_nak_timeout_d30``) show the same gap without a change,
+  and they pass under the stall rule of the specification, which sets replay
+  recoveries apart. The other 33 seeds were not run again.
+- 2 low-latency messages one link cycle over the bound at PHY delay 32, kept
+  as ``top_lowlat_d32``, a listed known issue.
+- 6 fabric resets with a slow far die at PHY delays of 1 to 3, in which the
+  testbench fixed the loss window at the reset request instead of at the
+  crossing stop. The corrected testbench passes all six, and two of them are
+  ``top_reset_fabric_slow_far_8_31`` and ``top_reset_fabric_slow_far_5_18``.
+- 2 sync-error runs (seeds 211706 and 227456) in which the model matched two
+  identical null placeholders to each other. Both pass on the present model.
+
+
 Formal proofs
 -------------
 
@@ -770,6 +825,34 @@ a property. A task fails the run unless it passes, or it finds a
 counterexample and is listed in ``formal/known_issues``.
 
 The sequencer proof checks ``mh_rseq`` with ``mh_rstc`` at ten fixed ratios.
+It runs on the link clock alone, so its depth counts link cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Tasks of ``formal/mh_rseq.sby``
+     - Kind
+     - Depth, link cycles
+     - Count
+   * - ``r1_1``, ``r1_2``, ``r2_3``, ``r3_4``, ``r5_7``, ``r7_8``, ``r1_4``,
+       ``r3_5``
+     - bmc
+     - 80
+     - 8
+   * - ``r8_31``, ``r31_32``
+     - bmc
+     - 200
+     - 2
+   * - ``r1_1_cover``, ``r7_8_cover``
+     - cover
+     - 80
+     - 2
+   * - ``r31_32_cover``
+     - cover
+     - 200
+     - 1
+
 The crossing proof connects ``mh_rstc``, ``mh_rseq`` and both ``mh_xing``
 crossings to a clock generator model that follows the contract in the
 interface specification. Its ratio runs from a boundary on once
