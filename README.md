@@ -135,8 +135,8 @@ of `mh_d2d`. The test plan names the test and cover point of each feature.
 
 Mutants m19 and m20 are not in the table. The line of m19 went when the
 transmit queue's storage moved into `mh_rf`, and m32 was drawn in its place.
-m20 left the table when the mutant runner was added, with no recorded reason,
-and m31 was drawn in round 2. The bounded proofs, the rumur models and the
+m20 does not build, because with its line stuck `window_nxt` is unused and
+the unit bench's lint stops the build, and m31 was drawn in round 2. The bounded proofs, the rumur models and the
 soak leave out what the test plan and the specification's Model-checked rules
 list.
 
