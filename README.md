@@ -99,17 +99,17 @@ builds.
 
 ## Measured results
 
-| Target | Requirement | Measured | Make target, case |
+| Target | Requirement or specification | Measured | Make target, case |
 |---|---|---|---|
-| Uncontended latency, PHY delay excluded, 36 ratio pairs of 1/1, 7/8, 1/4, 31/32, 8/31 and 1/2 | at most 8T plus 2 fabric cycles, both readings | every pair below 8T + T_fabB; worst 11.173 T at 31/32 to 8/31 (bound 11.875 T) | `make latency` |
+| Uncontended latency, PHY delay excluded, 36 ratio pairs of 1/1, 7/8, 1/4, 31/32, 8/31 and 1/2 | at most 8T plus 2 fabric cycles, both readings | every pair below 8T + T_fabB, the worst 11.173 T at 31/32 to 8/31 (bound 11.875 T) | `make latency` |
 | Repeated uncontended messages at one ratio pair and sync phase | identical latency | identical | `make test`, `top_latency_*` |
 | Payload beats carrying data, 7/8, both channels saturated, PHY delay 8 | at least 97% over 20,000 flits | 100.00% over 22,000 flits per direction | `make test`, `top_throughput_7_8_d8` |
 | The same at PHY delay 12 | at least 97% | 100.00% over 22,000 flits per direction | `make test`, `top_throughput_7_8_d12` |
 | Goodput with 1 flit in 1,000 corrupted in both directions, 7/8, PHY delay 8 | at least 90% of error-free, nothing lost | 96.2% of the error-free 7.0 beats per link cycle, nothing lost, duplicated or reordered | `make test`, `top_recovery_7_8` |
 | Longest channel stall, 20 ratio changes under full traffic | at most 96 link cycles | 39.9 link cycles | `make test`, `top_ratio_change_20` |
-| Probe sum against the true latency, every ratio | within one link cycle | within 0.060 link cycles | `make test`, `unit_regs` |
-| Probe sum at 1/1, 7/8 and 8/31, top level | within one link cycle | within 0.040 link cycles | `make test`, `top_probe_1to1`, `top_probe_7_8`, `top_probe_8_31` |
-| Four-beat low-latency messages beside saturated stream traffic with weights 1 and 15, at 1/1, 7/8, 8/31 and 31/32 to 8/31 | the uncontended latency at the same ratio pair and phase | equal for all 2,282 messages with no earlier message ahead at the port | `make test`, `top_lowlat_exact_*` |
+| Probe sum against the true latency L, every ratio | the specification's bound, L - 60/992 to L link cycles | within 0.060 link cycles | `make test`, `unit_regs` |
+| Probe sum at 1/1, 7/8 and 8/31, top level | the specification's bound, L - 60/992 to L link cycles | within 0.040 link cycles | `make test`, `top_probe_1to1`, `top_probe_7_8`, `top_probe_8_31` |
+| Four-beat low-latency messages beside saturated stream traffic with weights 1 and 15, at 1/1, 7/8, 8/31 and 31/32 to 8/31 | the specification's rule, the uncontended latency at the same ratio pair and phase | equal for all 2,282 messages with no earlier message ahead at the port | `make test`, `top_lowlat_exact_*` |
 
 The throughput figure is the share of payload slots that carry message data,
 measured on the wire after zlib's CRC check of every word.
