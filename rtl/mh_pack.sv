@@ -41,7 +41,7 @@ module mh_pack
 
   localparam int unsigned COUNT_BITS = $clog2(FLIT_SLOTS + 1);
   localparam int unsigned SUM_BITS = RCRED_BITS + 1;
-  // The pending pulses and one step of a null-drop total each fit in NDROP_BITS
+  // Leave one bit above NDROP_BITS for the pending pulses plus one step of a total
   localparam int unsigned DROP_BITS = NDROP_BITS + 1;
 
   // Queue heads
@@ -89,12 +89,12 @@ module mh_pack
   logic [DROP_BITS-1:0] drop_pending_r;
   logic null_drop_r;
 
-  // Hand-over
+  // Hand the body over
   assign take  = body_valid_r && i_body_ready;
   assign load  = !body_valid_r || i_body_ready;
   assign build = load && !i_clean;
 
-  // Transmit queues
+  // Queue each channel's messages
   for (genvar ch = 0; ch < CHANNELS; ch++) begin : g_txq
     assign wr_en[ch] = i_txs_ok[ch] && i_txs[ch].valid;
 
@@ -121,7 +121,7 @@ module mh_pack
     );
   end
 
-  // Slot arbiter
+  // Share the slots
   mh_pack_arb u_arb (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
@@ -190,7 +190,7 @@ module mh_pack
     end
   end
 
-  // Payload is not reset because it is only looked at while the body is valid
+  // Register the payload without a reset, because it is read only while the body is valid
   always_ff @(posedge i_clk) begin
     if (build) begin
       body_beats_r <= next_beats;
@@ -241,9 +241,9 @@ module mh_pack
   assign o_rem_cred  = remote_r;
   assign o_proto_err = proto_err_r;
 
-  // Turn changes of the null-drop totals into pulses. mh_chan restarts its total at every
-  // run start, so the baseline restarts at zero too. The slots read in the start cycle and
-  // the one after it belong to the previous run and are skipped, as in mh_unpack.
+  // Turn changes of the null-drop totals into pulses. The baseline restarts at zero with
+  // each run, as the fabric-side total does. Skip the slots read in the start cycle and
+  // the one after it, because they belong to the previous run.
   always_comb begin
     drop_sum = drop_pending_r;
     for (int ch = 0; ch < CHANNELS; ch++) begin

@@ -29,9 +29,9 @@ module mh_pack_arb
   localparam int unsigned WEIGHT_SUM_BITS = WEIGHT_BITS + 1;
   localparam int unsigned SLOTS = FLIT_SLOTS;
 
-  // Size the tables and the balance to their ranges. A product n w is at most
-  // 7 x 15, a threshold lies between -90 and 104, and the balance is clamped to
-  // one weight sum. Sums are formed at SUM_BITS.
+  // Size the tables and the balance to their ranges. A product n w is at most 7 x 15, a
+  // threshold lies between -90 and 104, and the balance stays within one weight sum.
+  // Sums are formed at SUM_BITS with room for the sign.
   localparam int unsigned MULT_BITS = $clog2(SLOTS * (2 ** WEIGHT_BITS - 1) + 1);
   localparam int unsigned THRESHOLD_BITS = MULT_BITS + 1;
   localparam int unsigned BALANCE_BITS = WEIGHT_SUM_BITS + 1;
@@ -128,7 +128,7 @@ module mh_pack_arb
     end
   end
 
-  // Message-channel share from the balance
+  // Find the message-channel share from the balance
   always_comb begin
     for (int n = 1; n <= SLOTS; n++) begin
       share_hit[n-1] = (SUM_BITS'(balance_r) + SUM_BITS'(threshold_r[n])) < 0;
@@ -136,7 +136,7 @@ module mh_pack_arb
     share = COUNT_BITS'($countones(share_hit));
   end
 
-  // Low-latency pass up to the last low-latency beat in view
+  // Reach the last low-latency beat in view
   always_comb begin
     for (int i = 0; i < SLOTS; i++) begin
       ll_hit[i] = i_ll_en && sendable[CH_MSG][i] && (i_msg_class[i] == i_ll_class);
@@ -166,7 +166,7 @@ module mh_pack_arb
   assign o_beats[CH_MSG] = beats_msg;
   assign o_beats[CH_STR] = beats_str;
 
-  // Credits spent by the chosen beats
+  // Count the credits the chosen beats spend
   always_comb begin
     for (int c = 0; c < CHANNELS; c++) begin
       o_starts[c] = '0;

@@ -54,8 +54,7 @@ module mh_pack_txq
   localparam int unsigned VIEW = 2 * FLIT_SLOTS;
   localparam int unsigned VIEW_BITS = $clog2(VIEW);
 
-  // The beat tag holds the message class in the message queue, which the
-  // low-latency pass reads, and the stream end code in the stream queue
+  // Beat tag, the class in the message queue and the end code in the stream queue
   localparam int unsigned TAG_BITS = (KIND == CH_MSG) ? CLASS_BITS : $bits(mh_scode_e);
 
   typedef struct packed {
@@ -119,7 +118,7 @@ module mh_pack_txq
   logic tail_pending;
   logic [PTR_BITS-1:0] tail_skip;
 
-  // Flags of the beats written at this edge, by offset in the message
+  // Flag the beats written at this edge by offset
   function automatic flags_t written_flags(input logic [PTR_BITS-1:0] offset);
     flags_t flags;
     flags.tag = wr_tag;
@@ -157,8 +156,8 @@ module mh_pack_txq
   end
 
   // Store the beats in one register file per bank
-  // The storage is not reset. The window and the tail look-up read rows that were
-  // never written, and drop those beats because they lie at or past the write pointer.
+  // The rows are not reset. The window and the tail look-up can read rows never written,
+  // and ignore them because they lie at or past the write pointer.
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
     logic [BANK_READS-1:0][ROW_BITS-1:0] read_row;
     logic [BANK_READS-1:0][$bits(beat_t)-1:0] read_data;
@@ -207,9 +206,8 @@ module mh_pack_txq
     end
   end
 
-  // Keep the flags of the next seven beats in registers so that the arbiter starts from
-  // flops. The next window is picked from fourteen beats by the count built, with the beats
-  // written at this edge bypassed in.
+  // Pick the next flag window from fourteen beats by the count built, and bypass the beats
+  // written at this edge. The window is registered so that the arbiter starts from flops.
   always_comb begin
     logic [PTR_BITS-1:0] offset;
     for (int k = 0; k < VIEW; k++) begin
@@ -404,13 +402,21 @@ module mh_pack_txq
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_take |-> MESSAGE_BITS'(built_ends_r) <= messages_r);
 
+  // Flag window matches the stored beats
+  for (genvar i = 0; i < FLIT_SLOTS; i++) begin : g_assert_window
+    a_window_match :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (!reload_r && PTR_BITS'(i) < unbuilt_r) |->
+        window_r[i] == bank_out[build_bank+BANK_BITS'(i)].flags);
+  end
+
   // Started tail lies within one message
   a_tail_found :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_clean && tail_pending) |-> (tail_skip != '0 &&
       (wr_ptr_r - tail_ptr) >= tail_skip));
 
-  // The message queue has no room for the stream flags
+  // No stream flags in the message queue
   if (KIND == CH_MSG) begin : g_assert_message
     a_no_stream_flags :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -86,7 +86,7 @@ module mh_retry
   logic     [  COUNT_BITS-1:0] replay_count_nxt;
 
   // Receive decode
-  // Leave the payload fields of the header alone, mh_pack and mh_unpack decode them.
+  // The payload fields of the header are decoded in mh_pack and mh_unpack.
   /* verilator lint_off UNUSEDSIGNAL */
   mh_hdr_t                     rx_hdr;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -194,8 +194,8 @@ module mh_retry
   assign rx_gap         = rx_check & (rx_seq_dist != '0) & ~rx_seq_dist[SEQ_BITS-1];
   assign rx_loss        = (rx_bad_crc & i_link_active) | rx_gap;
 
-  // A good word at exp shows that nothing before it is missing. The sender puts exp in a
-  // word after a lost flit only once it replays from there, so no loss is NAKed twice.
+  // Mark a good word at exp, which ends the episode. The sender puts exp in a word after
+  // a lost flit only once it replays from there, so no loss is NAKed twice.
   assign rx_in_order    = rx_check & (rx_seq_dist == '0);
 
   // Apply ack and nak of every good flit
@@ -506,7 +506,7 @@ module mh_retry
   assign o_retrain_req       = retrain_req_r;
 
 `ifndef SYNTHESIS
-
+  // Transmit window and replay reads
   a_window_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) body_take |-> !window_full);
 
@@ -514,6 +514,7 @@ module mh_retry
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       read_issue |-> (read_seq - acked_r - SEQ_ONE) < outstanding);
 
+  // Receive checks
   a_accept_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rx_accept |-> rx_in_order);
 
@@ -521,6 +522,7 @@ module mh_retry
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_rx_accept |-> i_rx_valid && rx_crc_ok && rx_is_seqd && rx_hdr.seq == exp_r);
 
+  // Replay exclusion
   a_no_body_in_replay :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) replay_r |-> !o_body_ready);
 
@@ -530,12 +532,26 @@ module mh_retry
   a_ram_single_port :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(ram_we && read_issue));
 
+  // Timer held at zero through a replay
+  a_timer_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) replay_r |-> timer_r == '0);
+
   a_timeout_replays :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_evt_timeout |-> o_evt_replay);
 
+  // One NAK per episode, none off the active link
+  a_nak_in_episode :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) nak_pend_r |-> episode_r);
+
+  a_episode_closed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !i_link_active |=> !episode_r && !nak_pend_r);
+
+  // Link control inputs
   a_clean_inactive :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_clean |-> !i_link_active);
 
+  // Body hand-over
   a_body_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_body_valid && !o_body_ready && !i_clean |=> i_body_valid && $stable(

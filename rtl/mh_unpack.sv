@@ -7,7 +7,7 @@ module mh_unpack
     input logic i_rst_n,
 
     // Received word and accept decision of the same stage
-    // The CRC bits are checked by mh_retry and not needed here.
+    // The CRC bits are checked in mh_retry.
     /* verilator lint_off UNUSEDSIGNAL */
     input logic [FLIT_BITS-1:0] i_rx_word,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -34,7 +34,7 @@ module mh_unpack
   localparam int unsigned SLOT_BITS = $clog2(FLIT_SLOTS + 1);
 
   // Received flit fields
-  // Sequence, acknowledgement and credit fields belong to mh_retry and mh_pack.
+  // The sequence, acknowledgement and credit fields are read in mh_retry and mh_pack.
   /* verilator lint_off UNUSEDSIGNAL */
   mh_body_t body;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -111,9 +111,8 @@ module mh_unpack
           rxo_total_r[ch] <= '0;
           rxo_used_r[ch]  <= '0;
         end else begin
-          // The slot read one edge after the start belongs to the previous run
-          // and still carries its total, so skip it. The first read of the new
-          // run comes two edges after the start.
+          // Skip the slot read one edge after the start. It belongs to the previous run
+          // and still carries that run's total.
           if (i_txs_ok[ch] && !start_r) begin
             rxo_total_r[ch] <= i_rxo_cred_total[ch];
           end
@@ -148,7 +147,7 @@ module mh_unpack
         o_rxs_valid[ch] |-> rxo_credit[ch] != '0)
     else $error("delivery without fabric-side credit");
 
-    // Credit never goes negative
+    // Credit never below zero
     a_credit_bound :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(rxo_credit[ch]) <= RXO_MSGS)
     else $error("fabric-side credit out of range");

@@ -4,8 +4,8 @@ module mh_unpack_rxbuf
   import mh_pkg::*;
 #(
     parameter  int unsigned KIND      = CH_MSG,
-    // A power of two and a multiple of eight. The block keeps the default,
-    // and a layout run of this unit alone may take a smaller one.
+    // A power of two and a multiple of eight. The block keeps the default, and a layout
+    // run of this unit alone may take a smaller one.
     parameter  int unsigned BEATS     = RX_BUF_BEATS,
     localparam int unsigned SLOT_BITS = $clog2(FLIT_SLOTS + 1)
 ) (
@@ -146,7 +146,7 @@ module mh_unpack_rxbuf
     end
   end
 
-  // Store the beats, eight banks written in one cycle
+  // Store the beats, all eight banks in one cycle
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
     logic [STORE_BITS-1:0] stored_mark;
 
@@ -178,7 +178,7 @@ module mh_unpack_rxbuf
   end
 
   // Rotate the first four beats to the head
-  // Marks at and above the fill count are stale and are masked here.
+  // Mask the marks at and above the fill count, because those rows are stale.
   always_comb begin
     for (int unsigned beat = 0; beat < MSG_BEATS; beat++) begin
       logic [BANK_BITS-1:0] bank;
