@@ -136,7 +136,7 @@ module mh_pack_arb
     share = COUNT_BITS'($countones(share_hit));
   end
 
-  // Reach the last low-latency beat in view
+  // Find the low-latency need, past the last such beat in view
   always_comb begin
     for (int i = 0; i < SLOTS; i++) begin
       ll_hit[i] = i_ll_en && sendable[CH_MSG][i] && (i_msg_class[i] == i_ll_class);
