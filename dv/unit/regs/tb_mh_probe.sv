@@ -45,6 +45,7 @@ module tb_mh_probe;
 
   // Schedules, one entry per link cycle
   bit sync_at[DIES][CYCLES];
+  bit read_at[DIES][CYCLES];
   byte unsigned p_at[DIES][CYCLES];
   byte unsigned q_at[DIES][CYCLES];
   edge_t edges[DIES][$];
@@ -58,6 +59,7 @@ module tb_mh_probe;
   int unsigned errors;
   int unsigned tests;
   int unsigned late_reads;
+  int unsigned unpaired_reads;
   int unsigned changed_tx;
   int unsigned changed_rx;
   bit pair_seen[256][256];
@@ -160,8 +162,14 @@ module tb_mh_probe;
           q_at[die][start+k]    = byte'(r.q);
         end
         for (int unsigned j = 0; j < r.p; j++) begin
-          edges[die].push_back('{longint'(start) * r.p + longint'(j) * r.q, longint'(r.p), r.p, r.q,
-                               (hp == 0) && (r.p != last_p)});
+          longint num;
+          longint read_cycle;
+          num = longint'(start) * r.p + longint'(j) * r.q;
+          edges[die].push_back('{num, longint'(r.p), r.p, r.q, (hp == 0) && (r.p != last_p)});
+
+          // Mark the cycle whose inputs the link edge at or after F + T samples
+          read_cycle = (num + longint'(r.p) - 1) / longint'(r.p);
+          if (read_cycle < longint'(CYCLES)) read_at[die][int'(read_cycle)] = 1'b1;
         end
         start += r.q;
       end
@@ -174,6 +182,11 @@ module tb_mh_probe;
     longint quot = num / den;
     if ((num % den != 0) && ((num < 0) != (den < 0))) quot--;
     return quot;
+  endfunction
+
+  // Link cycle whose inputs the transmit read of a fabric edge samples
+  function automatic longint ceil_cycle(input edge_t fabric_edge);
+    return -floor_div(-fabric_edge.num, fabric_edge.den);
   endfunction
 
   // First fabric edge whose floor or ceiling is at least the given cycle. Requests only
@@ -218,6 +231,13 @@ module tb_mh_probe;
     for (int unsigned die = 0; die < DIES; die++) begin
       drive_t now;
       now             = plan[die].exists(cyc) ? plan[die][cyc] : '{default: 1'b0};
+
+      // Refuse a transmit read in a cycle that pairs with no fabric edge
+      if ((now.accept || now.load) && !read_at[die][cyc]) begin
+        unpaired_reads++;
+        fail($sformatf("die %0d transmit read in link cycle %0d, which pairs with no fabric edge",
+                       die, cyc));
+      end
       sync[die]       = sync_at[die][cyc];
       act_p[die]      = RATIO_BITS'(p_at[die][cyc]);
       act_q[die]      = RATIO_BITS'(q_at[die][cyc]);
@@ -297,6 +317,7 @@ module tb_mh_probe;
     edge_t edge_a;
     edge_t edge_b;
     longint read_cycle;
+    int second_read;
     longint depart;
     longint take_cycle;
     longint arrive;
@@ -325,7 +346,11 @@ module tb_mh_probe;
     end
     edge_a     = edges[DIE_A][index_a];
     read_cycle = -floor_div(-edge_a.num, edge_a.den);
-    if (read_cycle > longint'(start)) add_event(DIE_A, int'(read_cycle) - 1, "accept", 1'b0);
+    if (index_a > 0) begin
+      longint decoy_cycle;
+      decoy_cycle = ceil_cycle(edges[DIE_A][index_a-1]);
+      if (decoy_cycle >= longint'(start)) add_event(DIE_A, int'(decoy_cycle), "accept", 1'b0);
+    end
     add_event(DIE_A, int'(read_cycle), "accept", 1'b1);
     if (read_cycle != floor_div(edge_a.num, edge_a.den)) late_reads++;
     if (edge_a.after_change) changed_tx++;
@@ -334,8 +359,13 @@ module tb_mh_probe;
     take_cycle = read_cycle + 1 + longint'($urandom_range(12));
     depart     = take_cycle + 1;
     add_event(DIE_A, int'(take_cycle), "take", 1'b1);
-    add_event(DIE_A, int'(take_cycle) + 1, "accept", 1'b1);
-    add_event(DIE_A, int'(take_cycle) + 2, "take", 1'b1);
+    second_read = read_from(int'(take_cycle) + 1);
+    if (second_read < 0) begin
+      fail("no fabric edge left on die A for the second marker");
+      return;
+    end
+    add_event(DIE_A, second_read, "accept", 1'b1);
+    add_event(DIE_A, second_read + 1, "take", 1'b1);
     delay  = $urandom_range(PHY_DELAY_MAX);
     arrive = depart + longint'(delay);
     add_event(DIE_B, int'(arrive) + 1, "rx_accept", 1'b1);
@@ -350,9 +380,17 @@ module tb_mh_probe;
     end
     edge_b     = edges[DIE_B][index_b];
     load_cycle = -floor_div(-edge_b.num, edge_b.den);
-    if (load_cycle > arrive + 3) add_event(DIE_B, int'(load_cycle) - 1, "load", 1'b0);
+    if (index_b > 0) begin
+      longint decoy_cycle;
+      decoy_cycle = ceil_cycle(edges[DIE_B][index_b-1]);
+      if (decoy_cycle >= arrive + 3) add_event(DIE_B, int'(decoy_cycle), "load", 1'b0);
+    end
     add_event(DIE_B, int'(load_cycle), "load", 1'b1);
-    add_event(DIE_B, int'(load_cycle) + 1, "load", 1'b1);
+    if (index_b + 1 >= edges[DIE_B].size()) begin
+      fail("no fabric edge left on die B for the second load");
+      return;
+    end
+    add_event(DIE_B, int'(ceil_cycle(edges[DIE_B][index_b+1])), "load", 1'b1);
     if (edge_b.after_change || (int'(q_at[DIE_B][int'(load_cycle)]) != int'(edge_b.q)) ||
         (int'(p_at[DIE_B][int'(load_cycle)]) != int'(edge_b.p))) begin
       changed_rx++;
@@ -575,6 +613,7 @@ module tb_mh_probe;
     errors       = 0;
     tests        = 0;
     late_reads   = 0;
+    unpaired_reads = 0;
     changed_tx   = 0;
     changed_rx   = 0;
     worst_error  = 0.0;
@@ -619,6 +658,7 @@ module tb_mh_probe;
     $display("  late transmit reads %0d, edges after a ratio change %0d sent, %0d received",
              late_reads, changed_tx, changed_rx);
     $display("  worst PROBE_TX + PROBE_RX below the latency: %0.4f link cycles", worst_error);
+    $display("  transmit reads in cycles that pair with no fabric edge %0d", unpaired_reads);
     run_arm_corners();
     if (ratio_seen_a != ratios.size()) fail("not every ratio was measured on the transmit side");
     if (late_reads == 0 || changed_tx == 0 || changed_rx == 0) fail("a corner was not reached");
