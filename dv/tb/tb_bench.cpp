@@ -150,6 +150,11 @@ void Bench::step() {
   now_ = t;
   ctx_->time(uint64_t(t.value() * 1000.0));
 
+  // Probe the fabric ports with the inputs that this edge samples
+  for (int d = 0; d < kDies; d++) {
+    if (fab[d]) check_port_registers(d);
+  }
+
   // Sample what each flop will see at this edge
   if (link) {
     link_edge_ = next_link_;
@@ -330,6 +335,12 @@ void Bench::post_link() {
         mh::Flit f = mh::flit_decode(w.bytes);
         received[d]->word(f, mh::flit_crc_ok(w.bytes), link_edge_ + 1);
 
+        // Keep the acks that the die received lately
+        if (!w.corrupt && !f.init()) {
+          acks_in_[d].emplace_back(link_edge_, f.ack);
+          while (acks_in_[d].front().first + 256 < link_edge_) acks_in_[d].pop_front();
+        }
+
         // Restart the replay timer of the die when an ack advances it
         if (!w.corrupt && !f.init() && f.ack != acked_view_[d]) {
           acked_view_[d] = f.ack;
@@ -338,6 +349,9 @@ void Bench::post_link() {
       }
       if (valid && w.corrupt) crc_bad_received[d]++;
       if (valid && !w.corrupt && w.nak) {
+        // A NAK that finds flits past its ack outstanding on arrival has a replay to start
+        mh::Flit g = mh::flit_decode(w.bytes);
+        if ((g.ack + 1) % mh::kSeqMod != wire[d]->next_seq()) nak_with_outstanding[d]++;
         nak_received[d]++;
         nak_cycle[d] = link_edge_;
         nak_since_run_[d]++;
@@ -479,6 +493,58 @@ void Bench::check_apb_outputs(int d) {
   }
 }
 
+// Expect the message port's transmit ready and receive valid to come from registers, so that
+// neither follows the valid or ready facing it. Each is evaluated with the facing input low and
+// high just before the edge, and the inputs are then restored. A two-state simulation sees a
+// dependence only where it changes the output in the state at hand.
+void Bench::check_port_registers(int d) {
+  Vmh_d2d &t = *dut_[d];
+  const uint8_t tx_valid = t.i_msg_tx_valid;
+  const uint8_t rx_ready = t.i_msg_rx_ready;
+  const uint8_t stream_valid = t.i_axis_tx_tvalid;
+  const uint8_t stream_ready = t.i_axis_rx_tready;
+  bool ready[2], valid[2], stream_ready_out[2], stream_valid_out[2];
+
+  // Evaluate with each facing input low, then high
+  for (int level = 0; level < 2; level++) {
+    t.i_msg_tx_valid = uint8_t(level);
+    t.i_axis_tx_tvalid = uint8_t(level);
+    t.i_msg_rx_ready = rx_ready;
+    t.i_axis_rx_tready = stream_ready;
+    t.eval();
+    ready[level] = t.o_msg_tx_ready;
+    stream_ready_out[level] = t.o_axis_tx_tready;
+    t.i_msg_tx_valid = tx_valid;
+    t.i_axis_tx_tvalid = stream_valid;
+    t.i_msg_rx_ready = uint8_t(level);
+    t.i_axis_rx_tready = uint8_t(level);
+    t.eval();
+    valid[level] = t.o_msg_rx_valid;
+    stream_valid_out[level] = t.o_axis_rx_tvalid;
+  }
+
+  // Restore the driven inputs
+  t.i_msg_tx_valid = tx_valid;
+  t.i_axis_tx_tvalid = stream_valid;
+  t.i_msg_rx_ready = rx_ready;
+  t.i_axis_rx_tready = stream_ready;
+  t.eval();
+
+  port_probes[d]++;
+  if (ready[0]) port_probes_ready[d]++;
+  if (valid[0]) port_probes_valid[d]++;
+  if (stream_ready_out[0] != stream_ready_out[1]) stream_ready_follows[d]++;
+  if (stream_valid_out[0] != stream_valid_out[1]) stream_valid_follows[d]++;
+  std::string where = std::string("die ") + kDieName[d] + " at the fabric edge at t=" + now_.str();
+  if (ready[0] != ready[1]) {
+    fail(where + ": o_msg_tx_ready is " + std::to_string(ready[0]) + " with i_msg_tx_valid low and " +
+         std::to_string(ready[1]) + " with it high");
+  } else if (valid[0] != valid[1]) {
+    fail(where + ": o_msg_rx_valid is " + std::to_string(valid[0]) + " with i_msg_rx_ready low and " +
+         std::to_string(valid[1]) + " with it high");
+  }
+}
+
 void Bench::phy_capture(int d) {
   Vmh_d2d &t = *dut_[d];
 
@@ -505,6 +571,8 @@ void Bench::phy_capture(int d) {
   }
   mh::Flit f = mh::flit_decode(w.bytes);
   uint64_t new_before = wire[d]->new_flits;
+  check_nul_seq(d, f);
+  if (failed_) return;
   std::string err = mh::flit_check(f);
   if (err.empty()) err = wire[d]->word(f, *wire[1 - d], strict_nul_seq);
   if (!err.empty()) {
@@ -563,6 +631,49 @@ void Bench::phy_capture(int d) {
   follow_recoveries(d, f, w.corrupt, fresh);
   if (w.corrupt && !f.init()) w.recovery = recoveries.size() - 1;
   phy_[1 - d].push_back(w);
+}
+
+// Expect the sequenced word after a NUL to carry the NUL's seq, which names the next sequenced
+// flit. A replay may skip flits acknowledged meanwhile, so a later seq is accepted when an ack
+// that the die received since shortly before the NUL covers every flit skipped. An INIT ends
+// the expectation, because a retrain closes the transmit path after a replay's leading NUL.
+void Bench::check_nul_seq(int d, const mh::Flit &f) {
+  // Link cycles from an ack's arrival until a word that the die sends must reflect it
+  const uint64_t kAckMargin = 8;
+  auto distance = [](int from, int to) { return (to - from + mh::kSeqMod) % mh::kSeqMod; };
+  if (f.init()) {
+    nul_open_[d] = false;
+    return;
+  }
+  if (f.nul()) {
+    nul_open_[d] = true;
+    nul_seq_[d] = f.seq;
+    nul_cycle_[d] = link_edge_;
+    return;
+  }
+  if (!nul_open_[d] || !f.sequenced()) return;
+  nul_open_[d] = false;
+  if (f.seq == nul_seq_[d]) {
+    nuls_followed[d]++;
+    return;
+  }
+
+  // Allow a skip over flits that an ack received meanwhile covers
+  int skipped = distance(nul_seq_[d], f.seq);
+  int sent = distance(nul_seq_[d], wire[d]->next_seq());
+  bool covered = false;
+  for (const auto &ack : acks_in_[d]) {
+    if (ack.first + kAckMargin < nul_cycle_[d]) continue;
+    int reach = distance(nul_seq_[d], (ack.second + 1) % mh::kSeqMod);
+    if (reach >= skipped && reach <= sent) covered = true;
+  }
+  if (covered && skipped <= sent) {
+    nuls_skipped[d]++;
+    return;
+  }
+  fail(std::string("die ") + kDieName[d] + " sent a NUL with seq " + std::to_string(nul_seq_[d]) +
+       " at link cycle " + std::to_string(nul_cycle_[d]) + ", but its next sequenced word has seq " +
+       std::to_string(f.seq) + " and no ack it received covers the flits between");
 }
 
 // Expect a replay that no NAK started to come REPLAY_TIMEOUT link cycles after the replay

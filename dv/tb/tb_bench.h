@@ -270,6 +270,7 @@ class Bench {
   uint64_t words_corrupted[kDies] = {0, 0};
   uint64_t crc_bad_received[kDies] = {0, 0};
   uint64_t nak_received[kDies] = {0, 0};
+  uint64_t nak_with_outstanding[kDies] = {0, 0};
   uint64_t inits_corrupted[kDies] = {0, 0};
   uint64_t wraps_corrupted[kDies] = {0, 0};
   uint64_t injected_received[kDies] = {0, 0};
@@ -284,6 +285,13 @@ class Bench {
   std::vector<Recovery> recoveries;
   std::vector<ReplayRun> replay_runs[kDies];
   bool recovering() const;
+  uint64_t nuls_followed[kDies] = {0, 0};
+  uint64_t nuls_skipped[kDies] = {0, 0};
+  uint64_t port_probes[kDies] = {0, 0};
+  uint64_t port_probes_ready[kDies] = {0, 0};
+  uint64_t port_probes_valid[kDies] = {0, 0};
+  uint64_t stream_ready_follows[kDies] = {0, 0};
+  uint64_t stream_valid_follows[kDies] = {0, 0};
   bool strict_nul_seq = true;
   uint64_t last_progress = 0;
 
@@ -319,6 +327,7 @@ class Bench {
   void check_link_outputs(int die);
   void check_fabric_outputs(int die);
   void check_apb_outputs(int die);
+  void check_port_registers(int die);
   void pre_fabric(int die);
   void post_fabric(int die);
   void pre_apb(int die);
@@ -333,6 +342,7 @@ class Bench {
   bool corrupt_word(int die, const mh::Flit &f, bool new_flit);
   void follow_recoveries(int die, const mh::Flit &f, bool corrupt, bool fresh);
   void check_replay_timer(int die);
+  void check_nul_seq(int die, const mh::Flit &f);
   double uniform() { return std::uniform_real_distribution<double>(0.0, 1.0)(rng); }
 
   BenchConfig cfg_;
@@ -358,6 +368,10 @@ class Bench {
   int last_nak_ack_[kDies] = {-1, -1};
   uint64_t nak_since_run_[kDies] = {0, 0};
   int acked_view_[kDies] = {mh::kSeqMod - 1, mh::kSeqMod - 1};
+  bool nul_open_[kDies] = {false, false};
+  int nul_seq_[kDies] = {0, 0};
+  uint64_t nul_cycle_[kDies] = {0, 0};
+  std::deque<std::pair<uint64_t, int>> acks_in_[kDies];
   uint64_t timer_restart_[kDies] = {0, 0};
   bool replay_open_[kDies] = {false, false};
   uint64_t replay_last_[kDies] = {0, 0};

@@ -714,10 +714,7 @@ bool test_counters(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
                       bench.model[d][mh::kChStr].nulls_dropped())) {
       return false;
     }
-    if (timeout > replay) {
-      bench.fail(die_text(d) + " counted more replay timeouts than replays");
-      return false;
-    }
+    if (!timeouts_in_bounds(bench, d, replay, nak_rcvd, timeout)) return false;
     if (bench.crc_bad_received[d] != bench.words_corrupted[from]) {
       bench.fail(std::to_string(bench.words_corrupted[from] - bench.crc_bad_received[d]) +
                  " corrupted words never reached " + die_text(d));

@@ -1107,6 +1107,8 @@ int main(int argc, char **argv) {
     ok = tb::test_sync_after_reset(cf, cfg, bench);
   } else if (test == "replay_limit") {
     ok = tb::test_replay_limit(cf, cfg, bench);
+  } else if (test == "limit_adjacent") {
+    ok = tb::test_limit_adjacent(cf, cfg, bench);
   } else {
     bench.fail("unknown test kind " + test);
   }
@@ -1156,6 +1158,18 @@ int main(int argc, char **argv) {
            (unsigned long long)w.replayed_flits, (unsigned long long)w.nul_words,
            (unsigned long long)w.init_words, (unsigned long long)w.naks,
            (unsigned long long)bench.words_corrupted[d]);
+  }
+  for (int d = 0; d < tb::kDies; d++) {
+    printf("  die %s NULs followed by a flit of their seq %llu, by a later one after an ack %llu\n",
+           kDieName[d], (unsigned long long)bench.nuls_followed[d],
+           (unsigned long long)bench.nuls_skipped[d]);
+    printf("  die %s message port probed at %llu fabric edges, ready at %llu, receive valid at "
+           "%llu, stream TREADY followed TVALID at %llu and TVALID followed TREADY at %llu\n",
+           kDieName[d], (unsigned long long)bench.port_probes[d],
+           (unsigned long long)bench.port_probes_ready[d],
+           (unsigned long long)bench.port_probes_valid[d],
+           (unsigned long long)bench.stream_ready_follows[d],
+           (unsigned long long)bench.stream_valid_follows[d]);
   }
   char head[200];
   snprintf(head, sizeof head, "%s seed=%llu ratio=%d/%d:%d/%d D=%d link_cycles=%llu messages=%llu",

@@ -125,6 +125,33 @@ bool apply_ratio(Bench &bench, int die, int p, int q) {
   return write_reg(bench, die, MH_REG_RATIO_APPLY, MH_RATIO_APPLY_MASK);
 }
 
+// Bound CNT_TIMEOUT from both sides by the replays and NAKs counted. Every replay has a NAK or a
+// timeout behind it, and a NAK that meets the timeout counts as the NAK's. A NAK that found
+// flits outstanding when it arrived starts a replay, while one that found none may start
+// nothing, so with no such NAK the count is exact.
+bool timeouts_in_bounds(Bench &bench, int die, uint32_t replays, uint32_t nak_rcvd,
+                        uint32_t timeouts) {
+  uint64_t sure = bench.nak_with_outstanding[die];
+  uint64_t low = replays > nak_rcvd ? replays - nak_rcvd : 0;
+  uint64_t high = replays > sure ? replays - sure : 0;
+  printf("  %s CNT_TIMEOUT %u, expected %llu to %llu from %u replays, %u NAKs received and "
+         "%llu NAKs with flits outstanding\n",
+         die_name(die).c_str(), timeouts, (unsigned long long)low, (unsigned long long)high, replays,
+         nak_rcvd, (unsigned long long)sure);
+  if (sure > replays) {
+    bench.fail(die_name(die) + " received " + std::to_string(sure) +
+               " NAKs with flits outstanding but counted only " + std::to_string(replays) +
+               " replays");
+    return false;
+  }
+  if (timeouts < low || timeouts > high) {
+    bench.fail(die_name(die) + " CNT_TIMEOUT is " + std::to_string(timeouts) + ", expected " +
+               std::to_string(low) + " to " + std::to_string(high));
+    return false;
+  }
+  return true;
+}
+
 bool check_counters(Bench &bench, bool error_free) {
   // Stop corrupting and let the last replays finish, so that the reads see the wire's counts
   if (!error_free) {
@@ -188,13 +215,9 @@ bool check_counters(Bench &bench, bool error_free) {
         return false;
       }
 
-      // Expect a NAK or a timeout behind every replay while no bring-up can start one
-      if (steady && replays > nak_rcvd + timeouts) {
-        bench.fail(die_name(d) + " counted " + std::to_string(replays) + " replays but only " +
-                   std::to_string(nak_rcvd) + " NAKs and " + std::to_string(timeouts) +
-                   " timeouts to start them");
-        return false;
-      }
+      // Expect the timeout to have started every replay that no NAK started, while no bring-up
+      // can start one
+      if (steady && !timeouts_in_bounds(bench, d, replays, nak_rcvd, timeouts)) return false;
       continue;
     }
 

@@ -598,4 +598,120 @@ bool test_replay_limit(const CaseFile &cf, const BenchConfig &cfg, Bench &bench)
   return true;
 }
 
+// Sweep die A's replay timeout across the NAK round trip of one corrupted flit with a replay
+// limit of 0, so that the first replay of each episode exceeds the limit. At the largest timeout
+// that still fires before the NAK, the timeout and the NAK hit the limit in consecutive link
+// cycles, and every episode must count one limit request and one retrain.
+bool test_limit_adjacent(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
+  uint32_t limit = uint32_t(cf.number("replay_limit", 0));
+  if (!bring_up(bench)) return false;
+  bench.strict_nul_seq = false;
+  TxPort &port = bench.tx[0][mh::kChMsg];
+  port.cfg.rate = 1.0;
+  port.cfg.len_min = 0;
+  port.cfg.len_max = 0;
+  if (!write_reg(bench, 0, MH_REG_REPLAY_LIMIT, limit)) return false;
+
+  struct Counts {
+    uint32_t replay = 0, nak = 0, timeout = 0, limits = 0, retrains = 0;
+  };
+  auto read_counts = [&](Counts &c) {
+    return read_reg(bench, 0, MH_REG_CNT_REPLAY, c.replay) &&
+           read_reg(bench, 0, MH_REG_CNT_NAK_RCVD, c.nak) &&
+           read_reg(bench, 0, MH_REG_CNT_TIMEOUT, c.timeout) &&
+           read_reg(bench, 0, MH_REG_CNT_REPLAY_LIMIT, c.limits) &&
+           read_reg(bench, 0, MH_REG_CNT_RETRAIN, c.retrains);
+  };
+
+  // Send one message from die A, corrupt its flit, and wait for the retrain and the delivery
+  auto episode = [&](uint32_t timeout, Counts &delta, uint64_t &round_trip, uint64_t &drops,
+                     uint64_t &nak_words) {
+    Counts before, after;
+    if (!write_reg(bench, 0, MH_REG_REPLAY_TIMEOUT, timeout) || !read_counts(before)) return false;
+    uint64_t falls = bench.link_en_falls[0];
+    uint64_t naks = bench.nak_received[0];
+    bench.aim_at_new_flit(0);
+    port.cfg.limit = port.count + 1;
+    port.cfg.enabled = true;
+    if (!bench.run_until([&] { return bench.aims_left() == 0; }, 2000, "the message flit")) {
+      return false;
+    }
+    if (!bench.drain(6000) || !bench.run_cycles(600) || !read_counts(after)) return false;
+    delta.replay = after.replay - before.replay;
+    delta.nak = after.nak - before.nak;
+    delta.timeout = after.timeout - before.timeout;
+    delta.limits = after.limits - before.limits;
+    delta.retrains = after.retrains - before.retrains;
+    drops = bench.link_en_falls[0] - falls;
+    nak_words = bench.nak_received[0] - naks;
+    round_trip = nak_words > 0 ? bench.nak_cycle[0] - bench.aimed_cycle[0] : 0;
+    printf("  REPLAY_TIMEOUT %u: NAK %llu link cycles after the flit, REPLAY +%u, NAK_RCVD +%u, "
+           "TIMEOUT +%u, REPLAY_LIMIT +%u, RETRAIN +%u, link-enable drops %llu, NAK words %llu\n",
+           timeout, (unsigned long long)round_trip, delta.replay, delta.nak, delta.timeout,
+           delta.limits, delta.retrains, (unsigned long long)drops, (unsigned long long)nak_words);
+    return true;
+  };
+
+  // Measure the round trip with a timeout far beyond it
+  Counts delta;
+  uint64_t round_trip = 0, drops = 0, nak_words = 0;
+  if (!episode(1000, delta, round_trip, drops, nak_words)) return false;
+  if (nak_words != 1 || delta.limits != 1 || delta.retrains != 1 || delta.timeout != 0) {
+    bench.fail("a NAK alone past the limit did not give one limit request, one retrain and no "
+               "timeout");
+    return false;
+  }
+
+  // Expect one limit request per retrain and one link-enable drop per retrain in every episode.
+  // A retrain's bring-up replay can time out again below the ack round trip and retrain once
+  // more. A timeout counted marks a timeout that fired before the NAK.
+  int span = int(cf.number("sweep", 6));
+  int last_early = -1, first_late = -1;
+  uint64_t naks_at_last_early = 0;
+  uint32_t counted_at_last_early = 0;
+  std::vector<std::string> wrong;
+  for (int timeout = int(round_trip) - span; timeout <= int(round_trip) + span; timeout++) {
+    uint64_t again = 0;
+    if (!episode(uint32_t(timeout), delta, again, drops, nak_words)) return false;
+    if (nak_words > 0 && again != round_trip) {
+      bench.fail("NAK round trip changed from " + std::to_string(round_trip) + " to " +
+                 std::to_string(again));
+      return false;
+    }
+    if (delta.timeout > 0) {
+      last_early = timeout;
+      naks_at_last_early = nak_words;
+      counted_at_last_early = delta.nak;
+    }
+    if (delta.timeout == 0 && first_late < 0) first_late = timeout;
+    if (delta.limits == 0 || delta.limits != delta.retrains || drops != delta.retrains) {
+      wrong.push_back("REPLAY_TIMEOUT " + std::to_string(timeout) + " gave REPLAY_LIMIT +" +
+                      std::to_string(delta.limits) + ", RETRAIN +" +
+                      std::to_string(delta.retrains) + ", link-enable drops " +
+                      std::to_string(drops));
+    }
+  }
+  printf("  last timeout before the NAK at REPLAY_TIMEOUT %d with %llu NAK words delivered and %u "
+         "counted, first at or after it at %d\n",
+         last_early, (unsigned long long)naks_at_last_early, counted_at_last_early, first_late);
+  if (!wrong.empty()) {
+    bench.fail(std::to_string(wrong.size()) + " episodes without one limit request per retrain, "
+               "first: " + wrong.front());
+    return false;
+  }
+
+  // Expect the sweep to cross the NAK's cycle in one step, with the NAK delivered in the episode
+  // whose timeout fired one cycle before it
+  if (last_early < 0 || first_late < 0 || last_early + 1 != first_late) {
+    bench.fail("the sweep did not cross the cycle of the NAK in one step");
+    return false;
+  }
+  if (naks_at_last_early != 1 || counted_at_last_early != 1) {
+    bench.fail("die A did not receive and count the NAK in the episode whose timeout fired one "
+               "cycle before it, so no two limit requests met in consecutive cycles");
+    return false;
+  }
+  return true;
+}
+
 }  // namespace tb
