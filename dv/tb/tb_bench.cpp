@@ -582,9 +582,11 @@ void Bench::phy_capture(int d) {
   received[d]->own_word(f);
   bool new_flit = wire[d]->new_flits > new_before;
 
-  // Keep sequenced flits for tests that follow the packer
-  if (record_flits && f.sequenced()) {
-    flits[d].push_back(FlitRecord{link_edge_, f.n0, f.ends, f.cred0, !new_flit});
+  // Keep sequenced flits and NULs for tests that follow the packer, a NUL as a replay when it
+  // does not carry the next new seq
+  if (record_flits && (f.sequenced() || f.nul())) {
+    bool replay = f.nul() ? f.seq != wire[d]->next_seq() : !new_flit;
+    flits[d].push_back(FlitRecord{link_edge_, f.n0, f.ends, f.cred0, replay, f.nul()});
   }
 
   // Note an INIT that follows active words while the link enable stayed high

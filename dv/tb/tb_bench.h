@@ -159,6 +159,7 @@ struct FlitRecord {
   int ends = 0;
   int cred0 = 0;
   bool replay = false;
+  bool nul = false;
 };
 
 // What the fabric ports showed in the first cycle after a reset

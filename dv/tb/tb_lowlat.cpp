@@ -7,6 +7,7 @@
 #include <string>
 #include <vector>
 
+#include "mh_d2d_regs.h"
 #include "tb_case.h"
 #include "tb_regs.h"
 
@@ -50,8 +51,9 @@ void show_ahead(const Bench &bench, size_t first, size_t late) {
   }
 }
 
-// Link cycles by which a credit return may reach the packer later than the check stage
-constexpr int64_t kCreditSlack = 2;
+// Link cycles by which a credit return may reach the packer later than the check stage. A credit
+// accepted at the check stage can be spent in the next cycle, so none is allowed.
+constexpr int64_t kCreditSlack = 0;
 
 // One message of the transmit queue as the testbench follows it
 struct QueuedMessage {
@@ -68,6 +70,7 @@ struct Sendable {
   int need = 0;
   bool earlier_ahead = false;
   std::vector<size_t> low_latency;
+  std::vector<size_t> credit_held;
 };
 
 // Priority check of one direction
@@ -76,7 +79,13 @@ struct PriorityReport {
   size_t behind = 0;
   size_t undecided = 0;
   size_t after_stall = 0;
+  size_t after_stall_checked = 0;
   size_t stalls = 0;
+  size_t credit_stops = 0;
+  size_t replayed = 0;
+  std::set<uint64_t> stall_held;
+  size_t after_credit_stop = 0;
+  std::set<uint64_t> credit_held;
   size_t failures = 0;
   int64_t fewest_credits = INT64_MAX;
   std::set<uint64_t> crowded;
@@ -91,7 +100,12 @@ Sendable sendable_beats(const std::vector<QueuedMessage> &queue, size_t head, si
   for (size_t i = head; i < tail && out.beats < mh::kFlitSlots; i++) {
     const QueuedMessage &m = queue[i];
     if (m.sent == 0) {
-      if (credits <= 0) break;
+      if (credits <= 0) {
+        for (size_t j = i; j < tail; j++) {
+          if (queue[j].low_latency) out.credit_held.push_back(j);
+        }
+        break;
+      }
       credits--;
     }
     int before = out.beats;
@@ -148,17 +162,19 @@ bool check_priority(const BenchConfig &cfg, Bench &bench, int sender, size_t fir
 
   // Take the sender's words and the far die's credit returns of the window
   std::map<uint64_t, FlitRecord> words;
+  std::set<uint64_t> replay_slots;
   for (const FlitRecord &f : bench.flits[sender]) {
     if (f.cycle < start || f.cycle > end) continue;
     if (f.replay) {
-      bench.fail(direction + ": replayed flit at link cycle " + std::to_string(f.cycle) +
-                 ", so the build cycle of each flit body is not known");
-      return false;
+      if (!f.nul) report.replayed++;
+      replay_slots.insert(f.cycle);
+      continue;
     }
-    words[f.cycle] = f;
+    if (!f.nul) words[f.cycle] = f;
   }
   std::vector<std::pair<uint64_t, int>> returns;
   for (const FlitRecord &f : bench.flits[receiver]) {
+    if (f.nul) continue;
     uint64_t applied = f.cycle + uint64_t(cfg.delay) + 2;
     if (f.cycle < start && applied + kCreditSlack >= start) {
       bench.fail(direction + ": flit from die " + kDieName[receiver] + " at link cycle " +
@@ -171,6 +187,8 @@ bool check_priority(const BenchConfig &cfg, Bench &bench, int sender, size_t fir
   size_t head = 0, tail = 0, early_next = 0, late_next = 0;
   int64_t started = 0, returned_early = 0, returned_late = 0;
   bool after_stall = false;
+  bool credit_stop_before = false;
+  std::vector<std::pair<Sendable, Sendable>> held;
   for (uint64_t build = start; build + 2 <= end; build++) {
     // Queue the messages written at this edge and count the credits applied by it
     while (tail < queue.size() && queue[tail].queued_at <= int64_t(build)) tail++;
@@ -216,10 +234,54 @@ bool check_priority(const BenchConfig &cfg, Bench &bench, int sender, size_t fir
       }
     }
 
-    // Hold the body to the priority of the class
-    if (early.need > 0 || late.need > 0) {
-      if (after_stall) {
+    // A body sent after cycles without a new flit may have been built in any of them, so hold it
+    // to the priority of at least one of those build cycles
+    if (sent && after_stall) {
+      held.emplace_back(early, late);
+      for (size_t i : early.low_latency) report.stall_held.insert(queue[i].id);
+      for (size_t i : late.low_latency) report.stall_held.insert(queue[i].id);
+      bool consistent = false, open = false;
+      for (const auto &candidate : held) {
+        if (candidate.first.need != candidate.second.need) open = true;
+        if (candidate.first.need == candidate.second.need && n0 >= candidate.first.need) {
+          consistent = true;
+        }
+      }
+      if (open && !consistent) {
         report.after_stall++;
+      } else {
+        report.after_stall_checked++;
+      }
+      if (!open && !consistent) {
+        report.failures++;
+        for (size_t i : early.low_latency) report.failed.insert(queue[i].id);
+        if (report.first_failure.empty()) {
+          report.first_failure = direction + where + std::to_string(n0) +
+                                 " message beats after " + std::to_string(held.size() - 1) +
+                                 " cycles without a new flit, below the low-latency demand of " +
+                                 "every build cycle since, queue" + queue_str(queue, head, tail);
+        }
+      }
+    }
+
+    // Count the bodies that a credit stop kept a low-latency message out of, and those checked
+    // in the cycle after one
+    bool credit_stop = !early.credit_held.empty() || !late.credit_held.empty();
+    if (credit_stop) {
+      report.credit_stops++;
+      for (size_t i : early.credit_held) report.credit_held.insert(queue[i].id);
+      for (size_t i : late.credit_held) report.credit_held.insert(queue[i].id);
+    }
+    if (!after_stall && early.need > 0 && early.need == late.need && credit_stop_before) {
+      report.after_credit_stop++;
+    }
+    credit_stop_before = credit_stop;
+
+    // Hold the body to the priority of the class. A body that did not leave in its own cycle is
+    // checked with the new flit that ends the wait.
+    if ((early.need > 0 || late.need > 0) && sent) {
+      if (after_stall) {
+        // checked above against every build cycle of the wait
       } else if (early.need != late.need) {
         report.undecided++;
       } else {
@@ -246,13 +308,20 @@ bool check_priority(const BenchConfig &cfg, Bench &bench, int sender, size_t fir
       if (!listed) report.crowded.insert(queue[i].id);
     }
 
-    // Skip the next body after a cycle without a new flit while message beats were sendable,
-    // because a body held by the link layer may leave later than two edges after its build
-    if (!sent && late.beats > 0) {
-      report.stalls++;
+    // Note a cycle without a new flit while message beats were sendable, or one taken by a
+    // replay, because a body held by the link layer may leave later than two edges after its
+    // build
+    bool held_slot = replay_slots.count(build + 2) != 0;
+    if (!sent && (late.beats > 0 || held_slot || after_stall)) {
+      if (late.beats > 0) report.stalls++;
+      if (!after_stall) held.clear();
+      held.emplace_back(early, late);
       after_stall = true;
+      for (size_t i : early.low_latency) report.stall_held.insert(queue[i].id);
+      for (size_t i : late.low_latency) report.stall_held.insert(queue[i].id);
     } else if (sent) {
       after_stall = false;
+      held.clear();
     }
 
     // Take the sent beats off the queue
@@ -311,6 +380,17 @@ bool test_lowlat(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
     bench.fail("the case sets no low-latency class");
     return false;
   }
+  // Set a replay timeout below the ack round trip when asked, so that timeout replays hold new
+  // flits back under load
+  uint32_t replay_timeout = uint32_t(cf.number("replay_timeout", 0));
+  if (replay_timeout > 0) {
+    bench.strict_nul_seq = false;
+    for (int d = 0; d < kDies; d++) {
+      printf("  die %s REPLAY_TIMEOUT %u\n", kDieName[d], replay_timeout);
+      if (!write_reg(bench, d, MH_REG_REPLAY_TIMEOUT, replay_timeout)) return false;
+    }
+  }
+
   if (!apply_traffic(cf, bench)) {
     bench.fail("bad traffic settings in the case file");
     return false;
@@ -357,6 +437,11 @@ bool test_lowlat(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
   if (!bench.drain(uint64_t(cf.number("drain", 20000)))) return false;
   size_t loaded_end = bench.latencies.size();
   uint64_t end = bench.link_cycle();
+  if (replay_timeout > 0) {
+    for (int d = 0; d < kDies; d++) {
+      if (!write_reg(bench, d, MH_REG_REPLAY_TIMEOUT, MH_REPLAY_TIMEOUT_RESET)) return false;
+    }
+  }
 
   // Follow each transmit queue through the window
   PriorityReport priority[kDies];
@@ -438,6 +523,7 @@ bool test_lowlat(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
   // Hold every low-latency message with no earlier message of its channel ahead of it at the
   // port to the uncontended latency, and count the others, which only the priority check holds
   size_t exact[kDies] = {0, 0}, behind[kDies] = {0, 0}, most_ahead[kDies] = {0, 0};
+  size_t credit_late[kDies] = {0, 0};
   size_t late_count = 0;
   std::string late;
   for (size_t i = first; i < loaded_end; i++) {
@@ -462,6 +548,14 @@ bool test_lowlat(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
                        " low-latency message " + std::to_string(s.id) + " accepted at t=" +
                        s.accept.str() + ", valid after t=" + s.visible.str() + ": latency " +
                        s.latency.str() + ", uncontended " + expected.str() + " at that phase";
+    // A low-latency message that waited for a remote credit, or whose flit body the link layer
+    // held, is held to no latency bound
+    bool waited = priority[sender].credit_held.count(s.id) != 0 ||
+                  priority[sender].stall_held.count(s.id) != 0;
+    if (ahead == 0 && s.latency != expected && waited) {
+      credit_late[receiver]++;
+      continue;
+    }
     if (ahead == 0 && s.latency != expected) {
       if (late.empty()) {
         late = what + ", with no earlier message ahead of it";
@@ -495,7 +589,13 @@ bool test_lowlat(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
            "or more\n",
            kDieName[1 - d], kDieName[d], r.crowded.size(), r.stalls,
            (long long)r.fewest_credits);
-    printf("  die %s to %s: not checked, %zu bodies after such a cycle and %zu that the credit "
+    printf("  die %s to %s: %zu bodies after such cycles held to one of their build cycles, %zu "
+           "bodies in which a credit stop held a low-latency message back, %zu checked in the "
+           "cycle after one, %zu low-latency messages delayed by a credit stop or a held body, "
+           "%zu replayed words\n",
+           kDieName[1 - d], kDieName[d], r.after_stall_checked, r.credit_stops,
+           r.after_credit_stop, credit_late[d], r.replayed);
+    printf("  die %s to %s: not checked, %zu bodies after such cycles and %zu that the credit "
            "timing decides\n",
            kDieName[1 - d], kDieName[d], r.after_stall, r.undecided);
     short_total += r.failures;
@@ -520,6 +620,18 @@ bool test_lowlat(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
   if (exact_total < size_t(cf.number("min_lowlat", 20))) {
     bench.fail("only " + std::to_string(exact_total) +
                " low-latency messages arrived with no earlier message ahead");
+    return false;
+  }
+  size_t stalls_checked = priority[0].after_stall_checked + priority[1].after_stall_checked;
+  size_t credit_checked = priority[0].after_credit_stop + priority[1].after_credit_stop;
+  if (stalls_checked < size_t(cf.number("min_stall_bodies", 0))) {
+    bench.fail("only " + std::to_string(stalls_checked) +
+               " flit bodies after a cycle without a new flit were checked");
+    return false;
+  }
+  if (credit_checked < size_t(cf.number("min_credit_stops", 0))) {
+    bench.fail("only " + std::to_string(credit_checked) +
+               " flit bodies with a low-latency beat were checked right after a credit stop");
     return false;
   }
   if (behind_total < size_t(cf.number("min_behind", 0))) {

@@ -1000,7 +1000,8 @@ int main(int argc, char **argv) {
       "ll_enable_b",   "min_lowlat",    "min_behind",    "target_die",      "clear_after",
       "delays",        "check_replay_timer", "lead_min",  "lead_max",        "decoy_stall",
       "sync_delay",    "limit_die",     "replay_limit",  "replay_timeout",  "limit_retrains",
-      "corrupt_run_a", "corrupt_run_b", "corrupt_both_after", "bringup_corrupt_replays"};
+      "corrupt_run_a", "corrupt_run_b", "corrupt_both_after", "bringup_corrupt_replays",
+      "min_stall_bodies", "min_credit_stops"};
   for (const auto &item : cf.items) {
     bool known = item.first.find('.') != std::string::npos;
     for (const char *key : kKeys) known = known || item.first == key;
