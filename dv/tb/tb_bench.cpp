@@ -647,13 +647,18 @@ void Bench::check_nul_seq(int d, const mh::Flit &f) {
     nul_open_[d] = false;
     return;
   }
-  if (f.nul()) {
+  // Take a NUL that moves ahead of the open one like a sequenced word, since the flits between
+  // never went out, and a NUL at or behind it as the start of a new expectation
+  int sent = distance(nul_seq_[d], wire[d]->next_seq());
+  int skipped = distance(nul_seq_[d], f.seq);
+  bool ahead = nul_open_[d] && skipped > 0 && skipped <= sent;
+  if (f.nul() && !ahead) {
     nul_open_[d] = true;
     nul_seq_[d] = f.seq;
     nul_cycle_[d] = link_edge_;
     return;
   }
-  if (!nul_open_[d] || !f.sequenced()) return;
+  if (!nul_open_[d] || !(f.sequenced() || f.nul())) return;
   nul_open_[d] = false;
   if (f.seq == nul_seq_[d]) {
     nuls_followed[d]++;
@@ -661,8 +666,6 @@ void Bench::check_nul_seq(int d, const mh::Flit &f) {
   }
 
   // Allow a skip over flits that an ack received meanwhile covers
-  int skipped = distance(nul_seq_[d], f.seq);
-  int sent = distance(nul_seq_[d], wire[d]->next_seq());
   bool covered = false;
   for (const auto &ack : acks_in_[d]) {
     if (ack.first + kAckMargin < nul_cycle_[d]) continue;
@@ -671,11 +674,17 @@ void Bench::check_nul_seq(int d, const mh::Flit &f) {
   }
   if (covered && skipped <= sent) {
     nuls_skipped[d]++;
+    if (f.nul()) {
+      nul_open_[d] = true;
+      nul_seq_[d] = f.seq;
+      nul_cycle_[d] = link_edge_;
+    }
     return;
   }
   fail(std::string("die ") + kDieName[d] + " sent a NUL with seq " + std::to_string(nul_seq_[d]) +
-       " at link cycle " + std::to_string(nul_cycle_[d]) + ", but its next sequenced word has seq " +
-       std::to_string(f.seq) + " and no ack it received covers the flits between");
+       " at link cycle " + std::to_string(nul_cycle_[d]) + ", but its next " +
+       (f.nul() ? "NUL" : "sequenced word") + " has seq " + std::to_string(f.seq) +
+       " and no ack it received covers the flits between");
 }
 
 // Expect a replay that no NAK started to come REPLAY_TIMEOUT link cycles after the replay
