@@ -7,33 +7,62 @@
 
 set -u
 
-list=$1
+list=${1:-}
 known=${2:-dv/tests/known_issues}
 logs=build/logs
+
+# Refuse a missing list or known-issues file, which would otherwise run nothing
+for file in "$list" "$known"; do
+  if [[ ! -r $file || -d $file ]]; then
+    echo "tests: no file '$file'"
+    echo "0 passed, 1 failed"
+    exit 1
+  fi
+done
 mkdir -p "$logs"
 
 passed=0
 failed=0
 known_failed=0
 failures=()
+declare -A seen=()
 
-# Run each test with a wall-clock guard
+# Run each test with a wall-clock guard. The test reads no input, so that it cannot
+# take the lines of the list that follow it.
 while read -r name command; do
   [[ -z "$name" || "$name" == \#* ]] && continue
   start=$(date +%s)
   echo "RUN  $name"
-  if timeout 1200 bash -c "$command" >"$logs/$name.log" 2>&1; then
-    result=PASS
-  else
+  if [[ -n ${seen[$name]:-} ]]; then
+    echo "duplicate test name $name in $list" >"$logs/$name.dup.log"
     result=FAIL
+    log=$logs/$name.dup.log
+  elif [[ -z $command ]]; then
+    echo "no command for $name in $list" >"$logs/$name.log"
+    result=FAIL
+    log=$logs/$name.log
+  else
+    log=$logs/$name.log
+    timeout 1200 bash -c "$command" </dev/null >"$log" 2>&1
+    status=$?
+    if ((status == 0)); then
+      result=PASS
+    else
+      result=FAIL
+      ((status == 124)) && echo "tests: wall-clock time-out after 1200 s" >>"$log"
+    fi
   fi
+  seen[$name]=1
   seconds=$(($(date +%s) - start))
 
   # Classify known issues
-  if [[ $result == FAIL ]] && grep -qx "$name" "$known" 2>/dev/null; then
+  if [[ $result == FAIL ]] && grep -qxF "$name" "$known"; then
     echo "KNOWN $name (${seconds}s, listed known issue)"
     known_failed=$((known_failed + 1))
     continue
+  fi
+  if [[ $result == PASS ]] && grep -qxF "$name" "$known"; then
+    echo "note: $name passed although it is listed as a known issue"
   fi
 
   echo "$result $name (${seconds}s)"
@@ -42,9 +71,16 @@ while read -r name command; do
   else
     failed=$((failed + 1))
     failures+=("$name")
-    tail -n 20 "$logs/$name.log" | sed 's/^/    /'
+    tail -n 20 "$log" | sed 's/^/    /'
   fi
 done <"$list"
+
+# Count an empty list as a failure, since it checked nothing
+if ((passed + failed + known_failed == 0)); then
+  echo "tests: no test in $list"
+  failed=1
+  failures+=("(empty list)")
+fi
 
 # Report the summary
 if ((known_failed > 0)); then

@@ -429,6 +429,16 @@ bool test_traffic(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
   printf("  drain\n");
   if (!bench.drain(uint64_t(cf.number("drain", 20000)))) return false;
 
+  // Fail a run that delivered nothing, because then no message was checked
+  size_t checked = 0;
+  for (int d = 0; d < tb::kDies; d++) {
+    for (int ch = 0; ch < mh::kChannels; ch++) checked += bench.model[d][ch].delivered();
+  }
+  if (checked == 0) {
+    bench.fail("no message was delivered, so the traffic checked nothing");
+    return false;
+  }
+
   // Check the low-latency class against the uncontended bound
   if (cf.has("ll_class_a") || cf.has("ll_class_b")) {
     LatencyReport report;
@@ -1001,8 +1011,17 @@ int main(int argc, char **argv) {
       "delays",        "check_replay_timer", "lead_min",  "lead_max",        "decoy_stall",
       "sync_delay",    "limit_die",     "replay_limit",  "replay_timeout",  "limit_retrains",
       "corrupt_run_a", "corrupt_run_b", "corrupt_both_after", "bringup_corrupt_replays"};
+  static const char *kPortFields[] = {"rate", "len", "sparse", "null", "last", "ll_rate", "ready"};
   for (const auto &item : cf.items) {
-    bool known = item.first.find('.') != std::string::npos;
+    // Take a dotted key only as a port setting, so that a misspelt port is not skipped
+    bool known = false;
+    std::string port_key = item.first;
+    if (port_key.rfind("a.", 0) == 0 || port_key.rfind("b.", 0) == 0) port_key = port_key.substr(2);
+    for (const char *port : {"msg.", "axis."}) {
+      if (port_key.rfind(port, 0) != 0) continue;
+      std::string field = port_key.substr(std::string(port).size());
+      for (const char *name : kPortFields) known = known || field == name;
+    }
     for (const char *key : kKeys) known = known || item.first == key;
     if (!known) {
       printf("FAIL %s: unknown key '%s'\n", path.c_str(), item.first.c_str());
