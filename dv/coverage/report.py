@@ -166,6 +166,19 @@ def main():
             kinds += [f"{k[2]}" for k, c in branches.items() if k[0] == number and c == 0]
             uncovered.append(f"{path}:{number}: [{' '.join(kinds)}] {source[number - 1].strip()}")
 
+    # Fail when the data miss a module that holds procedural code, or hold no line at all,
+    # because a path that does not match would otherwise count as full coverage
+    status = 0
+    for path in shipped:
+        with open(path) as handle:
+            procedural = re.search(r"^\s*always", handle.read(), re.M)
+        if procedural and path not in info:
+            print(f"coverage: FAIL {path} has procedural code but no coverage data")
+            status = 1
+    if totals[1] == 0 or totals[3] == 0:
+        print(f"coverage: FAIL no line or branch of {args.files} is in {args.info}")
+        status = 1
+
     # Print the module table
     print(f"{'module':24} {'lines':>14} {'branches':>14} {'excluded':>9}")
     for path, line_hit, line_total, branch_hit, branch_total, excluded in rows:
@@ -185,7 +198,6 @@ def main():
     print(f"coverage: {len(uncovered)} source lines with an uncovered point, listed in {args.uncovered}")
 
     # Report exclusions that match nothing
-    status = 0
     for entry in entries:
         if entry["hits"] == 0:
             print(f"coverage: FAIL exclusion matches no line: {entry['file']} | {entry['text']}")
