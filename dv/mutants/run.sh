@@ -18,6 +18,13 @@ limit=${MUTANT_TIMEOUT:-1200}
 # Lines that a test runner prints once its build is done and the test itself starts
 started='^(run: |pack: seed |regs: seed |rseq_xing: [a-z_]+ seed |retry: running )'
 
+# Lines that a testbench check, an RTL assertion or the cycle watchdog prints on a failure.
+# The runners' own closing FAIL lines are left out, because they follow a crash too.
+checked='^ERROR |\] ERROR: |%Error|%Fatal|Assertion failed|^FAIL (mh_pack seed|tb_retry|tb_crc32|: )'
+
+# What the shell or the runtime prints when a testbench dies on a signal
+crashed='Segmentation fault|Aborted|core dumped|Bus error|Floating point exception|Killed'
+
 # Copy the tree that a test needs
 copy_tree() {
   local from=$1 dir=$2
@@ -40,10 +47,14 @@ run_test() {
     echo "survived	test passed"
   elif ((rc == 124)); then
     echo "survived	wall-clock time-out after ${limit}s, which is not a kill"
-  elif grep -qE "$started" "$log"; then
-    echo "killed	$(grep -m 1 -E 'FAIL|ERROR|%Error|Assertion|fail' "$log" | cut -c 1-100)"
-  else
+  elif ! grep -qE "$started" "$log"; then
     echo "not built	the test stopped before it ran, see $log"
+  elif ((rc > 128)) || grep -qE "$crashed" "$log"; then
+    echo "no verdict	the test crashed (exit $rc), which is not a kill, see $log"
+  elif grep -qE "$checked" "$log"; then
+    echo "killed	$(grep -m 1 -E "$checked" "$log" | cut -c 1-100)"
+  else
+    echo "no verdict	the test failed (exit $rc) without a check message, see $log"
   fi
 }
 
@@ -66,7 +77,9 @@ fi
 # Worker for one row
 if [[ ${1:-} == --row ]]; then
   id=$2
-  IFS=$'\t' read -r _ file line _ _ test old new waiver < <(awk -F'\t' -v id="$id" '$1 == id' "$table")
+  # Split on a separator that is not white space, so that an empty field keeps its place
+  IFS=$'\x1f' read -r _ file line _ _ test old new waiver < <(awk -F'\t' -v OFS=$'\x1f' -v id="$id" \
+    '$1 == id { $1 = $1; print }' "$table")
   dir=$out/$id
   copy_tree "$source" "$dir"
 
@@ -172,6 +185,7 @@ waived=0
 not_built=0
 not_applied=0
 not_run=0
+no_verdict=0
 for id in "${ids[@]}"; do
   IFS=$'\t' read -r status _ waiver _ <"$out/$id.result"
   case $status in
@@ -182,6 +196,7 @@ for id in "${ids[@]}"; do
       ;;
     "not built") not_built=$((not_built + 1)) ;;
     "not applied") not_applied=$((not_applied + 1)) ;;
+    "no verdict") no_verdict=$((no_verdict + 1)) ;;
     *) not_run=$((not_run + 1)) ;;
   esac
 done
@@ -190,6 +205,9 @@ echo "mutants: $(($(date +%s) - start))s"
 if ((not_applied + not_run > 0)); then
   echo "$not_applied not applied, $not_run not run because the unmutated test failed"
 fi
+if ((no_verdict > 0)); then
+  echo "$no_verdict failed without a check message or crashed, which counts as no kill"
+fi
 echo "$waived of the survivors accepted in the table as waived or proved equivalent"
 echo "$killed killed, $survived survived, $not_built not built"
-((survived == waived && not_built + not_applied + not_run == 0))
+((survived == waived && not_built + not_applied + not_run + no_verdict == 0))
