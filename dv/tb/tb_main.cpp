@@ -109,6 +109,14 @@ using tb::LatencyReport;
 using tb::parse_ratio;
 using tb::registers_at_end;
 
+// Parse a port name such as "a.msg" or "b.axis"
+bool parse_port(const std::string &text, int &die, int &ch) {
+  if (text != "a.msg" && text != "a.axis" && text != "b.msg" && text != "b.axis") return false;
+  die = text[0] == 'a' ? 0 : 1;
+  ch = text.substr(2) == "msg" ? mh::kChMsg : mh::kChStr;
+  return true;
+}
+
 std::vector<uint64_t> parse_list(const std::string &text) {
   std::vector<uint64_t> out;
   std::stringstream in(text);
@@ -276,14 +284,15 @@ bool test_traffic(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
   std::vector<Window> windows;
   for (const auto &item : cf.items) {
     if (item.first != "block") continue;
-    char die = 0;
     char port[8] = {};
     unsigned long long start = 0, end = 0;
-    if (sscanf(item.second.c_str(), "%c.%7s %llu %llu", &die, port, &start, &end) != 4) {
+    int die = 0, ch = 0;
+    if (sscanf(item.second.c_str(), "%7s %llu %llu", port, &start, &end) != 3 ||
+        !parse_port(port, die, ch)) {
       bench.fail("bad block line: " + item.second);
       return false;
     }
-    windows.push_back(Window{die == 'a' ? 0 : 1, std::string(port) == "msg" ? 0 : 1, start, end});
+    windows.push_back(Window{die, ch, start, end});
   }
   uint64_t drop_start = UINT64_MAX, drop_end = 0;
   if (cf.has("link_drop") &&
@@ -304,10 +313,9 @@ bool test_traffic(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
 
   // Full-rate probe of one port while the windows are closed
   int full_die = -1, full_ch = -1;
-  if (cf.has("full_rate")) {
-    std::string f = cf.get("full_rate");
-    full_die = f[0] == 'a' ? 0 : 1;
-    full_ch = f.substr(2) == "msg" ? 0 : 1;
+  if (cf.has("full_rate") && !parse_port(cf.get("full_rate"), full_die, full_ch)) {
+    bench.fail("bad full_rate line: " + cf.get("full_rate"));
+    return false;
   }
   uint64_t probe_edges = 0, probe_accepts = 0;
 
@@ -367,8 +375,11 @@ bool test_traffic(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
   std::stringstream wanted(cf.get("expect_exhausted"));
   std::string port;
   while (wanted >> port) {
-    int d = port[0] == 'a' ? 0 : 1;
-    int ch = port.substr(2) == "msg" ? mh::kChMsg : mh::kChStr;
+    int d = 0, ch = 0;
+    if (!parse_port(port, d, ch)) {
+      bench.fail("bad expect_exhausted port " + port);
+      return false;
+    }
     if (!exhausted[d][ch]) {
       bench.fail(std::string("die ") + kDieName[d] + " " + kChannelName[ch] +
                  " never ran out of remote credits");
