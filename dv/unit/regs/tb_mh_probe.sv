@@ -622,8 +622,12 @@ module tb_mh_probe;
     run_arm_corners();
     if (ratio_seen_a != ratios.size()) fail("not every ratio was measured on the transmit side");
     if (late_reads == 0 || changed_tx == 0 || changed_rx == 0) fail("a corner was not reached");
-    if (errors == 0) $display("PASS");
-    else $display("FAIL: %0d errors", errors);
+    if (errors == 0) begin
+      $display("PASS");
+    end else begin
+      $display("FAIL: %0d errors", errors);
+      $fatal(1);
+    end
     $finish;
   end
 
