@@ -33,6 +33,8 @@ while read -r name command; do
   [[ -z "$name" || "$name" == \#* ]] && continue
   start=$(date +%s)
   echo "RUN  $name"
+  ran=0
+  timed_out=0
   if [[ -n ${seen[$name]:-} ]]; then
     echo "duplicate test name $name in $list" >"$logs/$name.dup.log"
     result=FAIL
@@ -41,22 +43,27 @@ while read -r name command; do
     echo "no command for $name in $list" >"$logs/$name.log"
     result=FAIL
     log=$logs/$name.log
+    seen[$name]=1
   else
     log=$logs/$name.log
     timeout 1200 bash -c "$command" </dev/null >"$log" 2>&1
     status=$?
+    ran=1
     if ((status == 0)); then
       result=PASS
     else
       result=FAIL
-      ((status == 124)) && echo "tests: wall-clock time-out after 1200 s" >>"$log"
+      if ((status == 124)); then
+        echo "tests: wall-clock time-out after 1200 s" >>"$log"
+        timed_out=1
+      fi
     fi
+    seen[$name]=1
   fi
-  seen[$name]=1
   seconds=$(($(date +%s) - start))
 
-  # Classify known issues
-  if [[ $result == FAIL ]] && grep -qxF "$name" "$known"; then
+  # Classify known issues, except a time-out, a duplicate or a line without a command
+  if [[ $result == FAIL ]] && ((ran == 1 && timed_out == 0)) && grep -qxF "$name" "$known"; then
     echo "KNOWN $name (${seconds}s, listed known issue)"
     known_failed=$((known_failed + 1))
     continue
