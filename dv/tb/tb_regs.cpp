@@ -573,6 +573,7 @@ bool test_apb_reset(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
   int first = int(cf.number("lead_min", 0));
   int last = int(cf.number("lead_max", first));
   int failed_accesses = 0;
+  int unperformed = 0;
   (void)cfg;
 #ifdef MH_GATE_NETLIST
   // The netlist keeps no register names, so the toggle that this test reads is gone
@@ -619,6 +620,7 @@ bool test_apb_reset(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
            lead, (unsigned long long)r.start, (unsigned long long)r.end,
            (unsigned long long)request, (unsigned long long)sampled, int(r.slverr),
            int(performed));
+    if (!performed) unperformed++;
     if (!r.slverr && !performed) {
       printf("  lead %d: the write ended without PSLVERR after meeting the reset\n", lead);
       failed_accesses++;
@@ -637,6 +639,11 @@ bool test_apb_reset(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
     }
   }
 
+  // Expect a write that the reset caught unperformed, since only such a write is checked
+  if (unperformed == 0) {
+    bench.fail("no lead caught a write before the register file performed it");
+    return false;
+  }
   if (failed_accesses > 0) {
     bench.fail(std::to_string(failed_accesses) +
                " writes ended without PSLVERR although the register file had not performed "
