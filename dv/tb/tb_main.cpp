@@ -1040,6 +1040,21 @@ int main(int argc, char **argv) {
     }
   }
 
+  // Refuse an unknown choice too, because the tests read any other value as one of them
+  static const std::map<std::string, std::set<std::string>> kChoices = {
+      {"change_die", {"a", "b"}},        {"reset_die", {"a", "b"}},
+      {"sync_die", {"a", "b"}},          {"target_die", {"a", "b"}},
+      {"limit_die", {"a", "b"}},         {"retrain_die", {"a", "b", "both"}},
+      {"sync_fault", {"late", "missing"}}, {"reset_domain", {"link", "fabric", "apb"}}};
+  for (const auto &item : cf.items) {
+    auto choice = kChoices.find(item.first);
+    if (choice != kChoices.end() && choice->second.count(item.second) == 0) {
+      printf("FAIL %s: unknown value '%s' of %s\n", path.c_str(), item.second.c_str(),
+             item.first.c_str());
+      return 2;
+    }
+  }
+
   BenchConfig cfg;
   cfg.name = cf.get("name", path);
   if (cf.get("test") == "latency_table") {
