@@ -109,6 +109,14 @@ using tb::LatencyReport;
 using tb::parse_ratio;
 using tb::registers_at_end;
 
+// Parse a port name such as "a.msg" or "b.axis"
+bool parse_port(const std::string &text, int &die, int &ch) {
+  if (text != "a.msg" && text != "a.axis" && text != "b.msg" && text != "b.axis") return false;
+  die = text[0] == 'a' ? 0 : 1;
+  ch = text.substr(2) == "msg" ? mh::kChMsg : mh::kChStr;
+  return true;
+}
+
 std::vector<uint64_t> parse_list(const std::string &text) {
   std::vector<uint64_t> out;
   std::stringstream in(text);
@@ -276,14 +284,15 @@ bool test_traffic(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
   std::vector<Window> windows;
   for (const auto &item : cf.items) {
     if (item.first != "block") continue;
-    char die = 0;
     char port[8] = {};
     unsigned long long start = 0, end = 0;
-    if (sscanf(item.second.c_str(), "%c.%7s %llu %llu", &die, port, &start, &end) != 4) {
+    int die = 0, ch = 0;
+    if (sscanf(item.second.c_str(), "%7s %llu %llu", port, &start, &end) != 3 ||
+        !parse_port(port, die, ch)) {
       bench.fail("bad block line: " + item.second);
       return false;
     }
-    windows.push_back(Window{die == 'a' ? 0 : 1, std::string(port) == "msg" ? 0 : 1, start, end});
+    windows.push_back(Window{die, ch, start, end});
   }
   uint64_t drop_start = UINT64_MAX, drop_end = 0;
   if (cf.has("link_drop") &&
@@ -304,10 +313,9 @@ bool test_traffic(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
 
   // Full-rate probe of one port while the windows are closed
   int full_die = -1, full_ch = -1;
-  if (cf.has("full_rate")) {
-    std::string f = cf.get("full_rate");
-    full_die = f[0] == 'a' ? 0 : 1;
-    full_ch = f.substr(2) == "msg" ? 0 : 1;
+  if (cf.has("full_rate") && !parse_port(cf.get("full_rate"), full_die, full_ch)) {
+    bench.fail("bad full_rate line: " + cf.get("full_rate"));
+    return false;
   }
   uint64_t probe_edges = 0, probe_accepts = 0;
 
@@ -367,8 +375,11 @@ bool test_traffic(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
   std::stringstream wanted(cf.get("expect_exhausted"));
   std::string port;
   while (wanted >> port) {
-    int d = port[0] == 'a' ? 0 : 1;
-    int ch = port.substr(2) == "msg" ? mh::kChMsg : mh::kChStr;
+    int d = 0, ch = 0;
+    if (!parse_port(port, d, ch)) {
+      bench.fail("bad expect_exhausted port " + port);
+      return false;
+    }
     if (!exhausted[d][ch]) {
       bench.fail(std::string("die ") + kDieName[d] + " " + kChannelName[ch] +
                  " never ran out of remote credits");
@@ -428,6 +439,16 @@ bool test_traffic(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
   // Drain and check that everything arrived
   printf("  drain\n");
   if (!bench.drain(uint64_t(cf.number("drain", 20000)))) return false;
+
+  // Fail a run that delivered nothing, because then no message was checked
+  size_t checked = 0;
+  for (int d = 0; d < tb::kDies; d++) {
+    for (int ch = 0; ch < mh::kChannels; ch++) checked += bench.model[d][ch].delivered();
+  }
+  if (checked == 0) {
+    bench.fail("no message was delivered, so the traffic checked nothing");
+    return false;
+  }
 
   // Check the low-latency class against the uncontended bound
   if (cf.has("ll_class_a") || cf.has("ll_class_b")) {
@@ -1002,11 +1023,35 @@ int main(int argc, char **argv) {
       "sync_delay",    "limit_die",     "replay_limit",  "replay_timeout",  "limit_retrains",
       "corrupt_run_a", "corrupt_run_b", "corrupt_both_after", "bringup_corrupt_replays",
       "min_stall_bodies", "min_credit_stops"};
+  static const char *kPortFields[] = {"rate", "len", "sparse", "null", "last", "ll_rate", "ready"};
   for (const auto &item : cf.items) {
-    bool known = item.first.find('.') != std::string::npos;
+    // Take a dotted key only as a port setting, so that a misspelt port is not skipped
+    bool known = false;
+    std::string port_key = item.first;
+    if (port_key.rfind("a.", 0) == 0 || port_key.rfind("b.", 0) == 0) port_key = port_key.substr(2);
+    for (const char *port : {"msg.", "axis."}) {
+      if (port_key.rfind(port, 0) != 0) continue;
+      std::string field = port_key.substr(std::string(port).size());
+      for (const char *name : kPortFields) known = known || field == name;
+    }
     for (const char *key : kKeys) known = known || item.first == key;
     if (!known) {
       printf("FAIL %s: unknown key '%s'\n", path.c_str(), item.first.c_str());
+      return 2;
+    }
+  }
+
+  // Refuse an unknown choice too, because the tests read any other value as one of them
+  static const std::map<std::string, std::set<std::string>> kChoices = {
+      {"change_die", {"a", "b"}},        {"reset_die", {"a", "b"}},
+      {"sync_die", {"a", "b"}},          {"target_die", {"a", "b"}},
+      {"limit_die", {"a", "b"}},         {"retrain_die", {"a", "b", "both"}},
+      {"sync_fault", {"late", "missing"}}, {"reset_domain", {"link", "fabric", "apb"}}};
+  for (const auto &item : cf.items) {
+    auto choice = kChoices.find(item.first);
+    if (choice != kChoices.end() && choice->second.count(item.second) == 0) {
+      printf("FAIL %s: unknown value '%s' of %s\n", path.c_str(), item.second.c_str(),
+             item.first.c_str());
       return 2;
     }
   }
