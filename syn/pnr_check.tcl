@@ -92,7 +92,12 @@ if { ![check_setup -verbose -no_clock -unconstrained_endpoints -loops \
   fail "check_setup found unclocked, unconstrained or looping logic"
 }
 
-# Report worst setup and hold slack per corner, which must be present and not negative
+# Require both corners, then report worst setup and hold slack per corner
+foreach required {WC BC} {
+  if { [lsearch -exact $::env(CORNERS) $required] < 0 } {
+    fail "corner $required is not among the corners '$::env(CORNERS)'"
+  }
+}
 foreach corner $::env(CORNERS) {
   foreach {check min_max} {setup -max hold -min} {
     set worst [sta::worst_slack -scene $corner $min_max]

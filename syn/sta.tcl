@@ -78,7 +78,12 @@ foreach {launch capture} {
   apb_clk lnk_clk
   lnk_clk apb_clk
 } {
+  # A unit alone may lack a clock, but the block has all three
   if { [llength [get_clocks -quiet $launch]] == 0 || [llength [get_clocks -quiet $capture]] == 0 } {
+    if { $::env(DESIGN_NAME) eq "mh_d2d" } {
+      puts "sta: ERROR: clock $launch or $capture is not defined"
+      exit 1
+    }
     continue
   }
   set all [pair_slack [get_clocks $launch] [get_clocks $capture]]

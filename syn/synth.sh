@@ -68,6 +68,7 @@ timing="$reports/sta_summary.txt"
 cells=$(awk '/^ *[0-9]+ +[0-9.E+-]+ +cells$/ {print $1; exit}' "$reports/synth_stat.txt")
 [[ "$cells" =~ ^[0-9]+$ ]] || fail "cell count not found in synth_stat.txt"
 flops=$(awk '/^ *[0-9]+ +[0-9.E+-]+ +DFF/ {sum += $1} END {print sum + 0}' "$reports/synth_stat.txt")
+((flops > 0)) || [[ $design == mh_crc32 ]] || fail "no flip-flop count in synth_stat.txt"
 macros=$(grep -c '^ *fakeram7_64x256 ' "$results/1_2_yosys.v" || true)
 if [[ "$design" =~ ^(mh_d2d|mh_retry|mh_ram_sp)$ && "$macros" -eq 0 ]]; then
   fail "the replay buffer did not map to fakeram7_64x256 macros"
@@ -84,5 +85,14 @@ done
 echo
 cat "$timing"
 grep -q '^end of report' "$timing" || fail "timing summary incomplete"
+
+# Require a slack figure per corner and check, and no negative setup slack
+for corner in WC BC; do
+  for check in setup hold; do
+    grep -qE "^$corner +$check +-?[0-9]" "$timing" || fail "no $check slack at $corner in $timing"
+  done
+done
+awk '$2 == "setup" && ($1 == "WC" || $1 == "BC") && $3 + 0 < 0 {bad = 1} END {exit bad}' \
+  "$timing" || fail "negative setup slack in $timing"
 echo
 echo "synth: done, netlist and reports in $build/flow"

@@ -58,12 +58,13 @@ for run in "${runs[@]}"; do
   fi
   setup=$(awk '$1 == "WC" && $2 == "setup" {print $3}' "$build/$run.log" 2> /dev/null)
   hold=$(awk '$1 == "BC" && $2 == "hold" {print $3}' "$build/$run.log" 2> /dev/null)
+  [[ $setup =~ ^-?[0-9]+\.[0-9]$ && $hold =~ ^-?[0-9]+\.[0-9]$ ]] || failed=$((failed + 1))
   printf "%-16s %9s %8s %8s %10s %10s\n" "$run" "${instances[$run]:-?}" "$cells" "$flops" \
     "${setup:-FAIL}" "${hold:-FAIL}" >> "$table"
 done
 echo
 cat "$table"
 ((failed == 0)) || {
-  echo "units: FAIL: $failed units did not synthesize" >&2
+  echo "units: FAIL: $failed units did not synthesize or have no slack figure" >&2
   exit 1
 }
