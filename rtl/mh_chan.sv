@@ -100,8 +100,8 @@ module mh_chan
   logic    [ LCRED_BITS-1:0] rxo_total_nxt;
 
   // Open the port only at a transfer slot
-  // The reset term closes it in the first reset cycle too, because tx_ready_r
-  // and i_run clear only at the first reset edge.
+  // The reset term closes the port in the first reset cycle too, because tx_ready_r and
+  // i_run clear only at the first reset edge.
   assign o_tx_ready = tx_ready_r & i_run & i_fab_rst_n;
   assign tx_take    = i_tx_valid & o_tx_ready;
   assign tx_send    = tx_take & ~tx_drop;
@@ -233,7 +233,8 @@ module mh_chan
     end
   end
 
-  // Output data has no reset because o_rx_valid qualifies it
+  // Load the output data
+  // These flops have no reset because o_rx_valid qualifies them.
   always_ff @(posedge i_fab_clk) begin
     if (out_load) begin
       out_data_r <= PORT_BITS'(out_msg.data);
@@ -277,8 +278,8 @@ module mh_chan
   end
 
   // Keep the credit total for the receive buffer
-  // At a run start the total restarts from the space that is free once this
-  // edge's leaving message is gone, because the spender restarts from zero.
+  // At a run start the total restarts from the space that is free once this edge's leaving
+  // message is gone, because the spender restarts from zero.
   assign rx_fill = FILL_BITS'(out_valid_r) + FILL_BITS'(queue_fill_r);
   assign rxo_total_nxt = i_start ?
       LCRED_BITS'(RXO_MSGS) - rx_fill + LCRED_BITS'(rx_leave) :

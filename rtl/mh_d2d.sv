@@ -404,36 +404,36 @@ module mh_d2d
 
   // Link control
   mh_lctl u_lctl (
-      .i_clk          (i_lnk_clk),
-      .i_rst_n        (lnk_rst_n),
-      .o_phy_link_en  (phy_link_en),
-      .i_phy_link_up  (i_phy_link_up),
-      .i_phy_rx_data  (i_phy_rx_data),
-      .i_phy_rx_valid (i_phy_rx_valid),
-      .o_rx_word      (rx_word),
-      .o_rx_valid     (rx_valid),
-      .o_link_active  (link_active),
-      .o_send_init    (send_init),
-      .o_init_fresh   (init_fresh),
-      .o_init_cleaned (init_cleaned),
-      .o_clean        (link_clean),
-      .o_replay_req   (replay_req),
-      .o_replay_seq   (replay_seq),
-      .i_rx_good      (rx_good),
-      .i_rx_init      (rx_init),
-      .i_rx_init_info (rx_init_info),
-      .i_retrain_req  (retry_retrain_req),
-      .i_proto_err    ({pack_proto_err, retry_proto_err}),
-      .i_link_en      (link_en),
-      .i_sw_retrain   (sw_retrain),
-      .o_state        (link_state),
-      .o_evt_retrain  (evt_retrain),
-      .i_ratio_pend   (pend_valid),
-      .o_hold         (drain_hold),
-      .i_drained      (drained),
-      .o_switch       (ratio_switch),
-      .i_switch_done  (switch_done),
-      .i_xing_run     (xing_run)
+      .i_clk         (i_lnk_clk),
+      .i_rst_n       (lnk_rst_n),
+      .o_phy_link_en (phy_link_en),
+      .i_phy_link_up (i_phy_link_up),
+      .i_phy_rx_data (i_phy_rx_data),
+      .i_phy_rx_valid(i_phy_rx_valid),
+      .o_rx_word     (rx_word),
+      .o_rx_valid    (rx_valid),
+      .o_link_active (link_active),
+      .o_send_init   (send_init),
+      .o_init_fresh  (init_fresh),
+      .o_init_cleaned(init_cleaned),
+      .o_clean       (link_clean),
+      .o_replay_req  (replay_req),
+      .o_replay_seq  (replay_seq),
+      .i_rx_good     (rx_good),
+      .i_rx_init     (rx_init),
+      .i_rx_init_info(rx_init_info),
+      .i_retrain_req (retry_retrain_req),
+      .i_proto_err   ({pack_proto_err, retry_proto_err}),
+      .i_link_en     (link_en),
+      .i_sw_retrain  (sw_retrain),
+      .o_state       (link_state),
+      .o_evt_retrain (evt_retrain),
+      .i_ratio_pend  (pend_valid),
+      .o_hold        (drain_hold),
+      .i_drained     (drained),
+      .o_switch      (ratio_switch),
+      .i_switch_done (switch_done),
+      .i_xing_run    (xing_run)
   );
 
   // Latency probe
@@ -576,8 +576,7 @@ module mh_d2d
 
     // Remote credits
     a_remote_credit_max :
-    assert property (@(posedge i_lnk_clk) disable iff (!lnk_rst_n)
-        32'(rem_cred[ch]) <= RX_CREDITS)
+    assert property (@(posedge i_lnk_clk) disable iff (!lnk_rst_n) 32'(rem_cred[ch]) <= RX_CREDITS)
     else $error("remote credits above the far receive buffer");
     a_remote_return_max :
     assert property (@(posedge i_lnk_clk) disable iff (!lnk_rst_n)
@@ -619,6 +618,12 @@ module mh_d2d
         fab_rd_en |-> rx_slot_ok[ch])
     else $error("receive crossing read missed its paired write");
   end
+
+  // No transmit port accepts while the link logic is in reset
+  a_no_accept_link_reset :
+  assert property (@(posedge i_fab_clk) disable iff (!i_fab_rst_n)
+      ((i_msg_tx_valid && o_msg_tx_ready) || (i_axis_tx_tvalid && o_axis_tx_tready)) |-> lnk_rst_n)
+  else $error("transmit port accepted while the link logic was in reset");
 
   // Link-domain control outputs are quiet from the first edge of a link reset
   // until the link logic has left reset

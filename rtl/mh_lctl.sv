@@ -90,7 +90,7 @@ module mh_lctl
   drain_state_e drain_r;
   drain_state_e drain_nxt;
 
-  // Receive word register
+  // Register the received word
   always_ff @(posedge i_clk) begin
     o_rx_word <= i_phy_rx_data;
   end
@@ -155,7 +155,7 @@ module mh_lctl
     endcase
   end
 
-  // Minimum time with the PHY link enable low
+  // Hold the PHY link enable low for the minimum time
   assign quiet_done = (quiet_r == QUIET_BITS'(RETRAIN_CYCLES));
 
   always_ff @(posedge i_clk) begin
@@ -314,7 +314,7 @@ module mh_lctl
   assign o_switch = (drain_r == DRAIN_SWITCH);
 
 `ifndef SYNTHESIS
-  // Previous-cycle copies for the checks below
+  // Keep previous-cycle copies for the checks
   mh_link_state_e prev_state_r;
   drain_state_e prev_drain_r;
   logic prev_valid_r;

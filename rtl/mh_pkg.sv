@@ -48,8 +48,7 @@ package mh_pkg;
   localparam int unsigned REPLAY_TIMEOUT_BITS = 16;
   localparam int unsigned REPLAY_LIMIT_BITS = 8;
 
-  // Error events, from mh_pack and mh_retry, and lost messages per channel from mh_pack and
-  // mh_unpack
+  // Error and loss event widths
   localparam int unsigned PROTO_ERR_BITS = 2;
   localparam int unsigned LOST_MSG_BITS = 2 * CHANNELS;
 
@@ -85,7 +84,7 @@ package mh_pkg;
     logic [2:0] n1;
   } mh_hdr_t;
 
-  // Flit body handed from mh_pack to mh_retry, seq/ack/nak left zero
+  // Flit body from the packer, with seq, ack and nak zero
   typedef struct packed {
     logic [FLIT_SLOTS-1:0][BEAT_BITS-1:0] beats;
     mh_hdr_t hdr;
@@ -120,8 +119,8 @@ package mh_pkg;
     logic nul;
   } mh_msg_t;
 
-  // Transmit crossing slot, fabric to link. The output-register load and the class of the
-  // loaded message time the receive half of the latency probe.
+  // Transmit crossing slot, fabric to link. The output-register load and its class
+  // time the receive half of the latency probe.
   typedef struct packed {
     logic [LCRED_BITS-1:0] rxo_cred_total;
     logic [NDROP_BITS-1:0] null_drop_total;
@@ -150,7 +149,8 @@ package mh_pkg;
     LINK_RETRAIN = 3'd5
   } mh_link_state_e;
 
-  // Ratio range p/q, 1/4 to 1 with q up to Q_MAX. Lowest terms are checked apart.
+  // Check the ratio range, 1/4 to 1 with q up to Q_MAX. Lowest terms are checked in
+  // mh_regs_file.
   function automatic logic ratio_in_range(input logic [RATIO_BITS-1:0] p,
                                           input logic [RATIO_BITS-1:0] q);
     return (p != '0) && (p <= q) && (q <= RATIO_BITS'(Q_MAX)) && ({p, 2'b00} >= {2'b00, q});

@@ -43,13 +43,11 @@ module mh_probe
     output logic [STAMP_BITS+FRAC_BITS-1:0] o_rx_time
 );
 
-  // Event offsets from the cycle in which each tap is seen. The transmit read at link edge
-  // e pairs with a fabric edge in (e-2, e-1], so a fabric event that the transmit slot
-  // reports is stamped e-1. That covers the acceptance of the marker and, on the receiving
-  // die, its load into the port's output register, which may wait behind earlier messages
-  // for as long as the port is not ready. The word register loads a taken body at the next
-  // edge. An accepted word has been on the PHY input since the edge before it was
-  // registered. The fractions below place the fabric edges between the link edges.
+  // Event offsets from the cycle of each tap. A transmit read at link edge e pairs with a
+  // fabric edge in (e-2, e-1], so a fabric event reported through the transmit slot (the
+  // marker's acceptance, or its load into the receive port's output register) is stamped
+  // e-1. A taken body reaches the word register one edge later, and an accepted word was on
+  // the PHY input one edge before it was registered.
   localparam logic [STAMP_BITS-1:0] DEPART_OFFSET = STAMP_BITS'(1);
   localparam logic [STAMP_BITS-1:0] WIRE_OFFSET = STAMP_BITS'(1);
   localparam int unsigned HALVES = 2;
@@ -175,7 +173,8 @@ module mh_probe
     end
   end
 
-  // Track open messages per channel. A clean-up drops the rest of every open message.
+  // Track open messages per channel
+  // A clean-up drops the rest of every open message, so it closes them all.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clean) begin
       tx_open_r <= '0;
@@ -227,7 +226,8 @@ module mh_probe
     end
   end
 
-  // Stamps and whole cycles, which are not looked at before their done flags
+  // Stamp events and count whole cycles
+  // These flops have no reset because the done flags qualify them.
   always_ff @(posedge i_clk) begin
     if (accept_take) begin
       accept_stamp_r <= now_r;
@@ -256,7 +256,7 @@ module mh_probe
   assign frac_num[HALF_RX]   = (edge_dist == '0) ? '0 : last_dist_r;
   assign frac_den[HALF_RX]   = last_p_r;
 
-  // Divide each fraction to FRAC_BITS quotient bits, one per cycle, rounding down
+  // Divide each fraction serially, one quotient bit per cycle, rounding down
   for (genvar half = 0; half < HALVES; half++) begin : g_frac
     logic [ STEP_BITS-1:0] steps_r;
     logic                  busy_r;
@@ -319,6 +319,12 @@ module mh_probe
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !i_arm && o_tx_done |=> o_tx_done && $stable(
       o_tx_time
+  ));
+
+  a_rx_done_stays :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !i_arm && o_rx_done |=> o_rx_done && $stable(
+      o_rx_time
   ));
 
   // A fraction is below one link cycle

@@ -191,7 +191,7 @@ module mh_regs_apb
     end
   end
 
-  // Read data register
+  // Register the read data
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       prdata_r <= '0;

@@ -202,7 +202,7 @@ module mh_regs_file
       .o_open    (open_link)
   );
 
-  // Show the APB side that this domain is in reset
+  // Flag this domain in reset to the APB side
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       in_reset_r <= 1'b1;
@@ -353,7 +353,8 @@ module mh_regs_file
     endcase
   end
 
-  // Response registers, held for the APB side without a reset
+  // Register the response
+  // These flops have no reset because the acknowledge toggle qualifies them.
   always_ff @(posedge i_clk) begin
     if (exec) begin
       o_rsp_rdata <= acc_write_r ? '0 : rdata;
@@ -587,7 +588,8 @@ module mh_regs_file
     cnt_inc[CNT_REPLAY_LIMIT] = INC_BITS'(i_evt_replay_limit && !replay_limit_evt_r);
   end
 
-  // Saturating counters. A write loads the counter and the event of the same cycle is added.
+  // Count events, saturating
+  // A write loads the counter, and the event of the same cycle is added to the written value.
   for (genvar index = 0; index < COUNTERS; index++) begin : g_cnt
     logic [COUNT_BITS-1:0] base;
     logic [  COUNT_BITS:0] sum;
@@ -608,6 +610,9 @@ module mh_regs_file
   // One access at a time, executed once
   a_exec_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) exec |=> !exec);
+
+  a_exec_after_capture :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) exec |-> $past(capture));
 
   a_no_capture_closed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) capture |-> open_link && far_open);

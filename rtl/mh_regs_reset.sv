@@ -66,8 +66,9 @@ module mh_regs_reset #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_open |=> $stable(o_hs));
 
   a_open_after_steps :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $rose(o_open) |-> steps_r == STEP_BITS'(FLUSH_STEPS));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+      o_open
+  ) |-> steps_r == STEP_BITS'(FLUSH_STEPS));
 `endif
 
 endmodule

@@ -133,6 +133,7 @@
 #define MH_IRQ_LINK_DOWN_MASK  0x00000004u
 #define MH_IRQ_RATIO_DONE_MASK 0x00000008u
 #define MH_IRQ_ALL_MASK        0x0000000Fu
+#define MH_IRQ_ENABLE_RESET    0x00000000u
 
 /* ERR_STATUS */
 #define MH_ERR_CRC_MASK          0x00000001u
@@ -142,23 +143,24 @@
 #define MH_ERR_RATIO_MASK        0x00000010u
 #define MH_ERR_ALL_MASK          0x0000001Fu
 
-/* PROBE_CTRL; ARM is a write-one pulse that reads as zero */
+/* PROBE_CTRL, where ARM reads as 0 */
 #define MH_PROBE_ARM_MASK      0x00000001u
 #define MH_PROBE_CHANNEL_SHIFT 4u
 #define MH_PROBE_CHANNEL_MASK  0x00000010u
 #define MH_PROBE_CLASS_SHIFT   8u
 #define MH_PROBE_CLASS_MASK    0x00000700u
+#define MH_PROBE_CTRL_RESET    0x00000000u
 
 /* PROBE_STATUS */
 #define MH_PROBE_TX_DONE_MASK 0x00000001u
 #define MH_PROBE_RX_DONE_MASK 0x00000002u
 
 /* PROBE_TX and PROBE_RX, in 1/32 link cycles, rounded down */
-#define MH_PROBE_TIME_MASK   0x001FFFFFu
-#define MH_PROBE_FRAC_SHIFT  0u
-#define MH_PROBE_FRAC_MASK   0x0000001Fu
-#define MH_PROBE_CYCLES_SHIFT 5u
-#define MH_PROBE_CYCLES_MASK 0x001FFFE0u
+#define MH_PROBE_TIME_MASK      0x001FFFFFu
+#define MH_PROBE_FRAC_SHIFT     0u
+#define MH_PROBE_FRAC_MASK      0x0000001Fu
+#define MH_PROBE_CYCLES_SHIFT   5u
+#define MH_PROBE_CYCLES_MASK    0x001FFFE0u
 #define MH_PROBE_FRAC_PER_CYCLE 32u
 
 /* Build a ratio word for RATIO_SHADOW */
