@@ -161,8 +161,8 @@ module mh_d2d
   logic [CHANNELS-1:0][WEIGHT_BITS-1:0] weight;
   logic ll_en;
   logic [CLASS_BITS-1:0] ll_class;
-  logic [15:0] replay_timeout;
-  logic [7:0] replay_limit;
+  logic [REPLAY_TIMEOUT_BITS-1:0] replay_timeout;
+  logic [REPLAY_LIMIT_BITS-1:0] replay_limit;
   logic pend_valid;
   logic [RATIO_BITS-1:0] pend_p;
   logic [RATIO_BITS-1:0] pend_q;
