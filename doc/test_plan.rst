@@ -465,6 +465,12 @@ Clocks and ratio changes
        strobe that the clock generator misses, 3/4 to 2/3
      - ``unit_rseq_xing``
      - none, checked by the testbench
+   * - Strobe that the clock generator misses on a change from above 1/2 to
+       between 1/3 and 1/2 (3/4 to 1/2, 7/8 to 3/8, 31/32 to 11/32 and 16/31
+       to 11/31), with every good crossing read at least one link period after
+       its write
+     - ``unit_rseq_xing_strobe_margin``
+     - none, checked by the testbench
    * - Uncontended latency within 8 link cycles plus 2 fabric cycles
      - ``top_latency_1to1``, ``top_latency_7_8``, ``top_latency_1_4``,
        ``top_latency_31_32_8_31``, ``top_latency_d0``, ``top_latency_d32``

@@ -9,10 +9,14 @@ mode=${1:-main}
 args=()
 mkdir -p "$build"
 
-# The first-lap probes restart runs right after a run cut short, and run on their own
+# The first-lap probes restart runs right after a run cut short, and the strobe margin
+# cases time every read around a missed ratio strobe. Both run on their own.
 if [[ $mode == first_lap ]]; then
   args=(+first_lap_probe +verilator+error+limit+1000)
   seeds=(1)
+elif [[ $mode == strobe_margin ]]; then
+  args=(+strobe_margin)
+  seeds=(1 2)
 elif [[ $mode != main ]]; then
   echo "FAIL rseq_xing: unknown mode $mode"
   exit 1

@@ -961,6 +961,42 @@ module tb_rseq_xing;
   a_no_run_in_reset :
   assert property (@(posedge fab_clk) disable iff (!lnk_ready) fab_run |-> lnk_int_rst_n);
 
+  // Launch-to-capture time of every good crossing read, watched in the margin mode. A
+  // write is logged after its edge, so a read at the same instant sees the slot before it.
+  bit margin_watch = 1'b0;
+  int unsigned margin_reads = 0;
+  int unsigned margin_short = 0;
+  longint unsigned rx_write_time[XING_SLOTS];
+  longint unsigned tx_write_time[XING_SLOTS];
+
+  always @(posedge lnk_clk) begin
+    if (rx_wr_en) begin
+      rx_write_time[rx_wr_idx[1:0]] <= $time;
+    end
+    if (margin_watch && tx_rd_en && tx_rd_ok) begin
+      margin_reads++;
+      if (longint'($time) - tx_write_time[tx_rd_idx[1:0]] < tick) begin
+        margin_short++;
+        fail($sformatf("transmit slot %0d read %0d ps after its write, below the link period %0d",
+                       tx_rd_idx, longint'($time) - tx_write_time[tx_rd_idx[1:0]], tick));
+      end
+    end
+  end
+
+  always @(posedge fab_clk) begin
+    if (fab_run) begin
+      tx_write_time[fab_idx[1:0]] <= $time;
+    end
+    if (margin_watch && fab_rd_en && rx_rd_ok) begin
+      margin_reads++;
+      if (longint'($time) - rx_write_time[fab_idx[1:0]] < tick) begin
+        margin_short++;
+        fail($sformatf("receive slot %0d read %0d ps after its write, below the link period %0d",
+                       fab_idx, longint'($time) - rx_write_time[fab_idx[1:0]], tick));
+      end
+    end
+  end
+
   // Wait for hyperperiods
   task automatic wait_hp(input int unsigned count);
     int unsigned target;
@@ -1458,6 +1494,55 @@ module tb_rseq_xing;
     $display("ratio change: running at %0d/%0d after the missed strobe", cur_p, cur_q);
   endtask
 
+  // Ratio change from above 1/2 to between 1/3 and 1/2 whose first strobe the clock
+  // generator misses, with every good crossing read timed from its write. The change
+  // plans a receive write for the third cycle of the new hyperperiod, which under the
+  // old ratio pairs with the first fabric edge after the boundary.
+  task automatic test_strobe_missed_margin(input int unsigned old_p, input int unsigned old_q,
+                                           input int unsigned new_p, input int unsigned new_q,
+                                           input longint unsigned new_tick);
+    int unsigned cycles;
+    int unsigned short_before;
+    int unsigned reads_before;
+    $display("strobe margin: %0d/%0d to %0d/%0d with the first strobe missed", old_p, old_q,
+             new_p, new_q);
+    restart_all(old_p, old_q, new_tick);
+    wait_hp(4);
+    short_before = margin_short;
+    reads_before = margin_reads;
+    margin_watch = 1'b1;
+    @(posedge lnk_clk);
+    pend_valid <= 1'b1;
+    pend_p <= RATIO_BITS'(new_p);
+    pend_q <= RATIO_BITS'(new_q);
+    hold <= 1'b1;
+    @(posedge lnk_clk);
+    wait_link_for(drained, 4 * Q_MAX, "drained", cycles);
+    checking = 1'b0;
+    tx_resync = 1'b1;
+    rx_resync = 1'b1;
+    strobes_ignored = 0;
+    ignore_strobe = 1'b1;
+    switch_req <= 1'b1;
+    wait_link_for(switch_done, 8 * Q_MAX, "switch done", cycles);
+    if (strobes_ignored != 1) begin
+      fail("the clock generator missed no strobe");
+    end
+    switch_req <= 1'b0;
+    pend_valid <= 1'b0;
+    hold <= 1'b0;
+    wait_link_for(xing_run, 8 * Q_MAX, "restart after the change", cycles);
+    wait_hp(4);
+    margin_watch = 1'b0;
+    if (cur_p != new_p || cur_q != new_q) begin
+      fail($sformatf("clock runs %0d/%0d after a change to %0d/%0d", cur_p, cur_q, new_p, new_q));
+    end
+    $display("strobe margin: %0d good reads timed, %0d below one link period",
+             margin_reads - reads_before, margin_short - short_before);
+    checking  = 1'b1;
+    rx_paused = 1'b0;
+  endtask
+
   // Link reset request of one cycle at each offset after a switch request
   // at 1/1. Some offsets fall between the planned switch and its strobe,
   // where the sequencer must abort the switch and keep the running ratio.
@@ -1749,7 +1834,13 @@ module tb_rseq_xing;
     void'($urandom(seed));
     $display("tb_rseq_xing: seed %0d", seed);
 
-    if ($test$plusargs("first_lap_probe")) begin
+    if ($test$plusargs("strobe_margin")) begin
+      mode = " strobe margin";
+      test_strobe_missed_margin(3, 4, 1, 2, 12);
+      test_strobe_missed_margin(7, 8, 3, 8, 42);
+      test_strobe_missed_margin(31, 32, 11, 32, 682);
+      test_strobe_missed_margin(16, 31, 11, 31, 352);
+    end else if ($test$plusargs("first_lap_probe")) begin
       mode = " first-lap probe";
       test_first_lap_probe();
       test_link_first_lap_probe();

@@ -119,7 +119,7 @@ assertions on, including the block invariants at the end of `mh_d2d`
 (remote and local credits never exceed the buffers they protect, and every
 crossing read finds the slot written for its index).
 
-`make test` runs 9 unit tests and 150 top-level cases, one of them a listed
+`make test` runs 10 unit tests and 150 top-level cases, one of them a listed
 known issue (see Known issues). They cover traffic at fractional ratio
 pairs, corruption and replay, a NAK or an ack meeting the replay timeout in
 one cycle, the replay timer held through a replay, a corrupted idle word
