@@ -460,9 +460,11 @@ module mh_rseq
     end
   end
 
-  // Drop the receive write of a strobe cycle whose strobe is held back,
-  // because it was planned on the new schedule that the clocks will not run
-  assign rx_wr_held    = next_r.load && sync_wrong;
+  // Drop the receive write of a strobe cycle whose strobe is held back, and
+  // of the first cycle after a strobe that the clocks did not take. Both were
+  // planned on the new schedule, under which the old fabric edges can read
+  // the slot less than a link period after the write.
+  assign rx_wr_held    = (next_r.load && sync_wrong) || load_miss;
 
   // Link-side outputs
   assign o_rx_wr_en    = plan_r.slot && !rx_wr_held;
