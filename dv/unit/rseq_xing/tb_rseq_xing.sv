@@ -33,6 +33,7 @@ module tb_rseq_xing;
   int unsigned cur_p = 1;
   int unsigned cur_q = 1;
   longint unsigned tick = 2;
+  longint unsigned clk_tick = 2;
   int unsigned hp_no = 0;
   int unsigned lnk_k = 0;
   int unsigned lnk_hp = 0;
@@ -354,6 +355,7 @@ module tb_rseq_xing;
 
     p = cur_p;
     q = cur_q;
+    clk_tick = tick;
     link_half = tick / 2;
     fab_half = tick * q / (2 * p);
     hp_no++;
@@ -963,37 +965,50 @@ module tb_rseq_xing;
 
   // Launch-to-capture time of every good crossing read, watched in the margin mode. A
   // write is logged after its edge, so a read at the same instant sees the slot before it.
+  // The link period of the running hyperperiod is logged with each write, and the shorter
+  // of the two periods is the limit, because a restart can change the period in between.
   bit margin_watch = 1'b0;
   int unsigned margin_reads = 0;
   int unsigned margin_short = 0;
   longint unsigned rx_write_time[XING_SLOTS];
+  longint unsigned rx_write_period[XING_SLOTS];
   longint unsigned tx_write_time[XING_SLOTS];
+  longint unsigned tx_write_period[XING_SLOTS];
+
+  function automatic void check_margin(input string name, input int unsigned idx,
+                                       input longint unsigned written,
+                                       input longint unsigned write_period);
+    longint unsigned age;
+    longint unsigned limit;
+    age   = longint'($time) - written;
+    limit = (write_period < clk_tick) ? write_period : clk_tick;
+    margin_reads++;
+    if (age < limit) begin
+      margin_short++;
+      fail($sformatf("%s slot %0d read %0d ps after its write, below the link period %0d", name,
+                     idx, age, limit));
+    end
+  endfunction
 
   always @(posedge lnk_clk) begin
     if (rx_wr_en) begin
-      rx_write_time[rx_wr_idx[1:0]] <= $time;
+      rx_write_time[rx_wr_idx[1:0]]   <= $time;
+      rx_write_period[rx_wr_idx[1:0]] <= clk_tick;
     end
     if (margin_watch && tx_rd_en && tx_rd_ok) begin
-      margin_reads++;
-      if (longint'($time) - tx_write_time[tx_rd_idx[1:0]] < tick) begin
-        margin_short++;
-        fail($sformatf("transmit slot %0d read %0d ps after its write, below the link period %0d",
-                       tx_rd_idx, longint'($time) - tx_write_time[tx_rd_idx[1:0]], tick));
-      end
+      check_margin("transmit", int'(tx_rd_idx), tx_write_time[tx_rd_idx[1:0]],
+                   tx_write_period[tx_rd_idx[1:0]]);
     end
   end
 
   always @(posedge fab_clk) begin
     if (fab_run) begin
-      tx_write_time[fab_idx[1:0]] <= $time;
+      tx_write_time[fab_idx[1:0]]   <= $time;
+      tx_write_period[fab_idx[1:0]] <= clk_tick;
     end
     if (margin_watch && fab_rd_en && rx_rd_ok) begin
-      margin_reads++;
-      if (longint'($time) - rx_write_time[fab_idx[1:0]] < tick) begin
-        margin_short++;
-        fail($sformatf("receive slot %0d read %0d ps after its write, below the link period %0d",
-                       fab_idx, longint'($time) - rx_write_time[fab_idx[1:0]], tick));
-      end
+      check_margin("receive", int'(fab_idx), rx_write_time[fab_idx[1:0]],
+                   rx_write_period[fab_idx[1:0]]);
     end
   end
 
