@@ -983,8 +983,10 @@ allow:
   load and its strobe.
 
 The proofs do not cover ratio pairs other than those in the table, q above 8
-in the crossing proof, a PLL phase slip of the clocks themselves, more than
-three events in one trace, or any depth beyond the table. The drain state
+in the crossing proof, a PLL phase slip of the clocks themselves, a ratio
+strobe that the clock generator misses, more than three events in one trace,
+or any depth beyond the table. The missed strobe is checked in simulation by
+``unit_rseq_xing`` and ``unit_rseq_xing_strobe_margin``. The drain state
 machine is a copy of the one in ``mh_lctl``, not that module.
 
 
