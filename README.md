@@ -348,4 +348,5 @@ name.
 | Bring-up assumptions | The quiet window assumes in-order delivery, a PHY delay of at most 32 link cycles, and held words delivered within that delay after link-up (the specification, section Bring-up). Each bring-up takes 128 link cycles longer. |
 | Testbench limits | The fabric-reset loss window accepts a message that was still on the wire when the crossings stopped, and no run reaches its bound of 12 messages. NUL sequence numbers are not checked in tests with corrupted words, CNT_TIMEOUT is bounded from above only by the replay count, and that a ready never waits for its valid is not checked at the top level. The low-latency priority check never met a remote-credit stop or a link cycle without a new flit. The cases with a second limit retrain cover only die A at 7/8 with a limit of 2, and no case sends two limit hits in consecutive link cycles. The unit probe bench does not check that its own transmit reads fall on paired link cycles. |
 | Assertions that cannot fire here | The X checks of `mh_rf` and `mh_ram_sp` do nothing in two-state Verilator, and their range checks are built only for depths that are not a power of two, which the block does not use. |
+| Latency probe after a link reset | The probe leaves a link reset set up as if armed for class 0 on the message channel, so the first such message is measured and PROBE_STATUS can show a result without an arm. The specification does not say whether the probe starts armed. Arm it before you read a result. |
 | `apb_reset` reads an internal name | `top_apb_reset_*` reads the register file's acknowledge toggle by its Verilator name, because no port shows a write performed one cycle before a link reset request. |
