@@ -1081,7 +1081,11 @@ No strobe is issued in a link cycle whose sync pulse is wrong, because the
 clocks may then be in another cycle of their hyperperiod. A sync error before
 or in the strobe cycle postpones the change to a boundary after the relock,
 and so does a strobe that the clocks did not take, which shows as a sync error
-in the next cycle. The pending register clears and RATIO_DONE is set only once
+in the next cycle. A strobe held back by a wrong sync pulse skips the
+receive-crossing write of the strobe cycle, and a strobe that the clocks did not
+take skips the write of the next cycle. Both writes were planned for the new
+ratio, and skipping them keeps a full link period between every write and the
+fabric edge that reads it. The pending register clears and RATIO_DONE is set only once
 ``i_ratio_p`` and ``i_ratio_q`` show the new ratio, so a change is made in full
 or not at all.
 
