@@ -462,7 +462,7 @@ module mh_rseq
 
   // Drop the receive write of a strobe cycle whose strobe is held back, and
   // of the first cycle after a strobe that the clocks did not take. Both were
-  // planned on the new schedule, under which the old fabric edges can read
+  // planned on the new schedule, and a fabric edge of the old one could read
   // the slot less than a link period after the write.
   assign rx_wr_held    = (next_r.load && sync_wrong) || load_miss;
 
