@@ -465,6 +465,12 @@ Clocks and ratio changes
        strobe that the clock generator misses, 3/4 to 2/3
      - ``unit_rseq_xing``
      - none, checked by the testbench
+   * - Strobe that the clock generator misses on a change from above 1/2 to
+       between 1/3 and 1/2 (3/4 to 1/2, 7/8 to 3/8, 31/32 to 11/32 and 16/31
+       to 11/31), with every good crossing read at least one link period after
+       its write
+     - ``unit_rseq_xing_strobe_margin``
+     - none, checked by the testbench
    * - Uncontended latency within 8 link cycles plus 2 fabric cycles
      - ``top_latency_1to1``, ``top_latency_7_8``, ``top_latency_1_4``,
        ``top_latency_31_32_8_31``, ``top_latency_d0``, ``top_latency_d32``
@@ -1060,8 +1066,10 @@ allow:
   load and its strobe.
 
 The proofs do not cover ratio pairs other than those in the table, q above 8
-in the crossing proof, a PLL phase slip of the clocks themselves, more than
-three events in one trace, or any depth beyond the table. The drain state
+in the crossing proof, a PLL phase slip of the clocks themselves, a ratio
+strobe that the clock generator misses, more than three events in one trace,
+or any depth beyond the table. The missed strobe is checked in simulation by
+``unit_rseq_xing`` and ``unit_rseq_xing_strobe_margin``. The drain state
 machine is a copy of the one in ``mh_lctl``, not that module.
 
 
