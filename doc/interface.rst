@@ -1137,7 +1137,10 @@ The strobe falls only in the last link cycle of a hyperperiod of the clocks
 that run, and the crossings move to the new schedule at exactly the boundary
 that the strobe marks. A sync pulse in a wrong link cycle while the sequencer
 waits for lock gives a lock at the wrong phase, which only the next pulse
-reveals. The sequencer therefore loads a ratio only once a sync pulse has
+reveals. Until then the crossings run on a schedule that does not match the
+clocks, so their transfers have no guaranteed margin and messages in them may
+be corrupted. Such a pulse is a PLL fault that the adapter reports as a sync
+error but cannot mask. The sequencer therefore loads a ratio only once a sync pulse has
 arrived at its expected phase after the last lock. After a reset or a sync
 error a change waits for that pulse, which adds at most one hyperperiod.
 
