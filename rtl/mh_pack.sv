@@ -279,6 +279,9 @@ module mh_pack
   assign o_null_drop = null_drop_r;
 
 `ifndef SYNTHESIS
+  // Width of the slot-count sum
+  localparam int unsigned FMT_SUM_BITS = $clog2(2 * FLIT_SLOTS + 1);
+
   // Body hand-over
   a_body_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -287,7 +290,8 @@ module mh_pack
   )));
   a_body_fmt :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      body_valid_r |-> (4'(body_hdr_r.n0) + 4'(body_hdr_r.n1)) <= 4'(FLIT_SLOTS));
+      body_valid_r |->
+      (FMT_SUM_BITS'(body_hdr_r.n0) + FMT_SUM_BITS'(body_hdr_r.n1)) <= FMT_SUM_BITS'(FLIT_SLOTS));
   a_body_fresh_zero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       body_valid_r |-> (body_hdr_r.seq == '0 && body_hdr_r.ack == '0 && !body_hdr_r.nak));

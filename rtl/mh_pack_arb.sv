@@ -31,11 +31,11 @@ module mh_pack_arb
 
   // Size the tables and the balance to their ranges. A product n w is at most 7 x 15, a
   // threshold lies between -90 and 104, and the balance stays within one weight sum.
-  // Sums are formed at SUM_BITS with room for the sign.
+  // Sums hold the balance and two table entries at full width, with the sign.
   localparam int unsigned MULT_BITS = $clog2(SLOTS * (2 ** WEIGHT_BITS - 1) + 1);
   localparam int unsigned THRESHOLD_BITS = MULT_BITS + 1;
   localparam int unsigned BALANCE_BITS = WEIGHT_SUM_BITS + 1;
-  localparam int unsigned SUM_BITS = 10;
+  localparam int unsigned SUM_BITS = $clog2(2 ** (BALANCE_BITS - 1) + 2 * 2 ** MULT_BITS) + 1;
 
   // Weight tables, one cycle behind i_weight
   logic [WEIGHT_SUM_BITS-1:0] weight_sum_r;
@@ -200,10 +200,13 @@ module mh_pack_arb
   end
 
 `ifndef SYNTHESIS
+  // Width of a sum of two slot counts
+  localparam int unsigned SLOT_SUM_BITS = $clog2(2 * SLOTS + 1);
+
   // Slot budget and credits
   a_slot_budget :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (4'(o_beats[CH_MSG]) + 4'(o_beats[CH_STR])) <= 4'(SLOTS));
+      (SLOT_SUM_BITS'(o_beats[CH_MSG]) + SLOT_SUM_BITS'(o_beats[CH_STR])) <= SLOT_SUM_BITS'(SLOTS));
   a_within_avail :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_beats[CH_MSG] <= avail[CH_MSG] && o_beats[CH_STR] <= avail[CH_STR]);
@@ -215,9 +218,9 @@ module mh_pack_arb
   // Work conservation
   a_work_conserving :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (4'(o_beats[CH_MSG]) + 4'(o_beats[CH_STR])) ==
-      ((4'(avail[CH_MSG]) + 4'(avail[CH_STR]) > 4'(SLOTS)) ? 4'(SLOTS) :
-      4'(avail[CH_MSG]) + 4'(avail[CH_STR])));
+      (SLOT_SUM_BITS'(o_beats[CH_MSG]) + SLOT_SUM_BITS'(o_beats[CH_STR])) ==
+      ((SLOT_SUM_BITS'(avail[CH_MSG]) + SLOT_SUM_BITS'(avail[CH_STR]) > SLOT_SUM_BITS'(SLOTS)) ?
+      SLOT_SUM_BITS'(SLOTS) : SLOT_SUM_BITS'(avail[CH_MSG]) + SLOT_SUM_BITS'(avail[CH_STR])));
 
   // Balance stays clamped
   localparam int BALANCE_MAX = 2 * ((2 ** WEIGHT_BITS) - 1);

@@ -2,10 +2,7 @@
 
 module mh_retry
   import mh_pkg::*;
-#(
-    localparam int unsigned TIMER_BITS = 16,
-    localparam int unsigned COUNT_BITS = 8
-) (
+(
     input logic i_clk,
     input logic i_rst_n,
 
@@ -36,8 +33,8 @@ module mh_retry
     output mh_init_t                 o_rx_init_info,
 
     // Configuration
-    input logic [TIMER_BITS-1:0] i_replay_timeout,
-    input logic [COUNT_BITS-1:0] i_replay_limit,
+    input logic [REPLAY_TIMEOUT_BITS-1:0] i_replay_timeout,
+    input logic [  REPLAY_LIMIT_BITS-1:0] i_replay_limit,
 
     // Status and events
     output logic              o_retrain_req,
@@ -53,113 +50,113 @@ module mh_retry
 
   localparam int unsigned RHDR_BITS = $bits(mh_rhdr_t);
   localparam int unsigned FMT_SUM_BITS = $clog2(2 * FLIT_SLOTS + 1);
-  localparam logic [TIMER_BITS-1:0] TIMEOUT_DEFAULT = TIMER_BITS'(256);
+  localparam logic [REPLAY_TIMEOUT_BITS-1:0] TIMEOUT_DEFAULT = REPLAY_TIMEOUT_BITS'(256);
   localparam logic [SEQ_BITS-1:0] SEQ_ONE = SEQ_BITS'(1);
   localparam logic [SEQ_BITS-1:0] SEQ_LAST = '1;
 
   // Sequence state
-  logic     [    SEQ_BITS-1:0] next_seq_r;
-  logic     [    SEQ_BITS-1:0] next_seq_nxt;
-  logic     [    SEQ_BITS-1:0] acked_r;
-  logic     [    SEQ_BITS-1:0] acked_nxt;
-  logic     [    SEQ_BITS-1:0] exp_r;
-  logic     [    SEQ_BITS-1:0] exp_nxt;
-  logic                        episode_r;
-  logic                        episode_nxt;
-  logic                        nak_pend_r;
-  logic                        nak_pend_nxt;
-  logic     [    SEQ_BITS-1:0] outstanding;
-  logic                        window_full;
+  logic     [           SEQ_BITS-1:0] next_seq_r;
+  logic     [           SEQ_BITS-1:0] next_seq_nxt;
+  logic     [           SEQ_BITS-1:0] acked_r;
+  logic     [           SEQ_BITS-1:0] acked_nxt;
+  logic     [           SEQ_BITS-1:0] exp_r;
+  logic     [           SEQ_BITS-1:0] exp_nxt;
+  logic                               episode_r;
+  logic                               episode_nxt;
+  logic                               nak_pend_r;
+  logic                               nak_pend_nxt;
+  logic     [           SEQ_BITS-1:0] outstanding;
+  logic                               window_full;
 
   // Replay state
-  logic                        replay_r;
-  logic                        replay_nxt;
-  logic     [    SEQ_BITS-1:0] replay_ptr_r;
-  logic     [    SEQ_BITS-1:0] replay_ptr_nxt;
-  logic                        replay_data_r;
-  logic                        replay_data_nxt;
-  logic     [    SEQ_BITS-1:0] replay_seq_r;
-  logic     [    SEQ_BITS-1:0] replay_seq_nxt;
-  logic     [  TIMER_BITS-1:0] timer_r;
-  logic     [  TIMER_BITS-1:0] timer_nxt;
-  logic     [  COUNT_BITS-1:0] replay_count_r;
-  logic     [  COUNT_BITS-1:0] replay_count_nxt;
+  logic                               replay_r;
+  logic                               replay_nxt;
+  logic     [           SEQ_BITS-1:0] replay_ptr_r;
+  logic     [           SEQ_BITS-1:0] replay_ptr_nxt;
+  logic                               replay_data_r;
+  logic                               replay_data_nxt;
+  logic     [           SEQ_BITS-1:0] replay_seq_r;
+  logic     [           SEQ_BITS-1:0] replay_seq_nxt;
+  logic     [REPLAY_TIMEOUT_BITS-1:0] timer_r;
+  logic     [REPLAY_TIMEOUT_BITS-1:0] timer_nxt;
+  logic     [  REPLAY_LIMIT_BITS-1:0] replay_count_r;
+  logic     [  REPLAY_LIMIT_BITS-1:0] replay_count_nxt;
 
   // Receive decode
   // The payload fields of the header are decoded in mh_pack and mh_unpack.
   /* verilator lint_off UNUSEDSIGNAL */
-  mh_hdr_t                     rx_hdr;
+  mh_hdr_t                            rx_hdr;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic     [    CRC_BITS-1:0] rx_crc;
-  logic                        rx_crc_ok;
-  logic                        rx_bad_crc;
-  logic                        rx_good;
-  logic                        rx_is_nul;
-  logic                        rx_is_init;
-  logic     [FMT_SUM_BITS-1:0] rx_slot_sum;
-  logic                        rx_is_seqd;
-  logic                        rx_rsvd;
-  logic                        rx_check;
-  logic     [    SEQ_BITS-1:0] rx_seq_dist;
-  logic                        rx_gap;
-  logic                        rx_in_order;
-  logic                        rx_loss;
-  logic     [    SEQ_BITS-1:0] rx_ack_dist;
-  logic                        rx_ack_ok;
-  logic                        rx_ack_err;
-  logic                        rx_ack_apply;
-  logic                        rx_nak;
+  logic     [           CRC_BITS-1:0] rx_crc;
+  logic                               rx_crc_ok;
+  logic                               rx_bad_crc;
+  logic                               rx_good;
+  logic                               rx_is_nul;
+  logic                               rx_is_init;
+  logic     [       FMT_SUM_BITS-1:0] rx_slot_sum;
+  logic                               rx_is_seqd;
+  logic                               rx_rsvd;
+  logic                               rx_check;
+  logic     [           SEQ_BITS-1:0] rx_seq_dist;
+  logic                               rx_gap;
+  logic                               rx_in_order;
+  logic                               rx_loss;
+  logic     [           SEQ_BITS-1:0] rx_ack_dist;
+  logic                               rx_ack_ok;
+  logic                               rx_ack_err;
+  logic                               rx_ack_apply;
+  logic                               rx_nak;
 
   // Replay triggers
-  logic     [    SEQ_BITS-1:0] req_ack;
-  logic                        req_ok;
-  logic                        req_err;
-  logic                        ack_moved;
-  logic     [  TIMER_BITS-1:0] timeout_limit;
-  logic                        timeout_fire;
-  logic                        timeout_started;
-  logic                        trigger;
-  logic     [    SEQ_BITS-1:0] trigger_start;
-  logic                        replay_start;
-  logic     [  COUNT_BITS-1:0] count_base;
-  logic                        limit_hit;
+  logic     [           SEQ_BITS-1:0] req_ack;
+  logic                               req_ok;
+  logic                               req_err;
+  logic                               ack_moved;
+  logic     [REPLAY_TIMEOUT_BITS-1:0] timeout_limit;
+  logic                               timeout_fire;
+  logic                               timeout_started;
+  logic                               trigger;
+  logic     [           SEQ_BITS-1:0] trigger_start;
+  logic                               replay_start;
+  logic     [  REPLAY_LIMIT_BITS-1:0] count_base;
+  logic                               limit_hit;
 
   // Replay reads
-  logic                        tx_open;
-  logic     [    SEQ_BITS-1:0] ptr_dist;
-  logic     [    SEQ_BITS-1:0] read_seq;
-  logic                        read_issue;
-  logic                        ram_en;
-  logic                        ram_we;
-  logic     [    SEQ_BITS-1:0] ram_addr;
-  logic     [ REPLAY_BITS-1:0] ram_wdata;
-  logic     [ REPLAY_BITS-1:0] ram_rdata;
-  mh_rhdr_t                    body_rhdr;
-  mh_rhdr_t                    ram_rhdr;
+  logic                               tx_open;
+  logic     [           SEQ_BITS-1:0] ptr_dist;
+  logic     [           SEQ_BITS-1:0] read_seq;
+  logic                               read_issue;
+  logic                               ram_en;
+  logic                               ram_we;
+  logic     [           SEQ_BITS-1:0] ram_addr;
+  logic     [        REPLAY_BITS-1:0] ram_wdata;
+  logic     [        REPLAY_BITS-1:0] ram_rdata;
+  mh_rhdr_t                           body_rhdr;
+  mh_rhdr_t                           ram_rhdr;
 
   // Transmit word
-  logic                        body_take;
-  logic                        send_replay;
-  logic                        nak_sent;
-  logic     [    SEQ_BITS-1:0] nul_seq;
-  mh_init_t                    tx_init;
-  mh_hdr_t                     tx_hdr;
-  logic     [PAYLOAD_BITS-1:0] tx_payload;
-  logic     [    CRC_BITS-1:0] tx_crc;
-  logic                        tx_valid_nxt;
-  logic     [   FLIT_BITS-1:0] tx_word_r;
-  logic                        tx_valid_r;
+  logic                               body_take;
+  logic                               send_replay;
+  logic                               nak_sent;
+  logic     [           SEQ_BITS-1:0] nul_seq;
+  mh_init_t                           tx_init;
+  mh_hdr_t                            tx_hdr;
+  logic     [       PAYLOAD_BITS-1:0] tx_payload;
+  logic     [           CRC_BITS-1:0] tx_crc;
+  logic                               tx_valid_nxt;
+  logic     [          FLIT_BITS-1:0] tx_word_r;
+  logic                               tx_valid_r;
 
   // Event registers
-  logic                        evt_crc_err_r;
-  logic                        evt_nak_sent_r;
-  logic                        evt_nak_rcvd_r;
-  logic                        evt_replay_r;
-  logic                        evt_replayed_flit_r;
-  logic                        evt_timeout_r;
-  logic     [      SEQ_BITS:0] evt_lost_flits_r;
-  logic                        proto_err_r;
-  logic                        retrain_req_r;
+  logic                               evt_crc_err_r;
+  logic                               evt_nak_sent_r;
+  logic                               evt_nak_rcvd_r;
+  logic                               evt_replay_r;
+  logic                               evt_replayed_flit_r;
+  logic                               evt_timeout_r;
+  logic     [             SEQ_BITS:0] evt_lost_flits_r;
+  logic                               proto_err_r;
+  logic                               retrain_req_r;
 
   assign outstanding = next_seq_r - acked_r - SEQ_ONE;
   assign window_full = outstanding == SEQ_BITS'(REPLAY_WINDOW);

@@ -125,10 +125,14 @@ module mh_unpack
   end
 
 `ifndef SYNTHESIS
+  // Width of the slot-count sum
+  localparam int unsigned FMT_SUM_BITS = $clog2(2 * FLIT_SLOTS + 1);
+
   // Accepted flits are sequenced
   a_accept_fmt :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rx_accept |-> 32'(body.hdr.n0) + 32'(body.hdr.n1) <= FLIT_SLOTS)
+      i_rx_accept |->
+      FMT_SUM_BITS'(body.hdr.n0) + FMT_SUM_BITS'(body.hdr.n1) <= FMT_SUM_BITS'(FLIT_SLOTS))
   else $error("accepted flit with a non-sequenced fmt");
 
   a_clean_alone :
@@ -149,7 +153,7 @@ module mh_unpack
 
     // Credit never below zero
     a_credit_bound :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(rxo_credit[ch]) <= RXO_MSGS)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) rxo_credit[ch] <= LCRED_BITS'(RXO_MSGS))
     else $error("fabric-side credit out of range");
   end
 `endif

@@ -45,10 +45,10 @@ module mh_unpack_rxbuf
 
   // Beat marks, stored beside each beat
   localparam int unsigned MARK_BITS = 2;
-  localparam logic [MARK_BITS-1:0] MARK_NONE = 2'd0;
-  localparam logic [MARK_BITS-1:0] MARK_END = 2'd1;
-  localparam logic [MARK_BITS-1:0] MARK_LAST = 2'd2;
-  localparam logic [MARK_BITS-1:0] MARK_NULL = 2'd3;
+  localparam logic [MARK_BITS-1:0] MARK_NONE = MARK_BITS'(0);
+  localparam logic [MARK_BITS-1:0] MARK_END = MARK_BITS'(1);
+  localparam logic [MARK_BITS-1:0] MARK_LAST = MARK_BITS'(2);
+  localparam logic [MARK_BITS-1:0] MARK_NULL = MARK_BITS'(3);
 
   // The message buffer stores only the end bit of each mark
   localparam int unsigned STORE_BITS = (KIND == CH_STR) ? MARK_BITS : 1;
@@ -258,6 +258,10 @@ module mh_unpack_rxbuf
   assign o_lost_msg   = i_clean & (fill_r != complete_r);
 
 `ifndef SYNTHESIS
+  // Widths of the sums checked below
+  localparam int unsigned SLOT_SUM_BITS = $clog2(2 * FLIT_SLOTS + 1);
+  localparam int unsigned FILL_SUM_BITS = $clog2(2 ** COUNT_BITS + FLIT_SLOTS);
+
   // Writes only from an accepted flit
   a_write_accepted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) |write_en |-> i_wr_accept)
@@ -272,13 +276,14 @@ module mh_unpack_rxbuf
 
   a_write_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_wr_accept |-> 32'(i_wr_first) + 32'(i_wr_count) <= FLIT_SLOTS)
+      i_wr_accept |->
+      SLOT_SUM_BITS'(i_wr_first) + SLOT_SUM_BITS'(i_wr_count) <= SLOT_SUM_BITS'(FLIT_SLOTS))
   else $error("accepted beats outside the flit");
 
   // Overflow and underflow
   a_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      accept |-> 32'(fill_r) + 32'(i_wr_count) <= BEATS)
+      accept |-> FILL_SUM_BITS'(fill_r) + FILL_SUM_BITS'(i_wr_count) <= FILL_SUM_BITS'(BEATS))
   else $error("receive buffer overflow");
 
   a_no_underflow :
@@ -286,7 +291,7 @@ module mh_unpack_rxbuf
   else $error("retire without a complete message");
 
   a_fill_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(fill_r) <= BEATS)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_r <= COUNT_BITS'(BEATS))
   else $error("fill count out of range");
 
   a_complete_bound :
@@ -295,7 +300,7 @@ module mh_unpack_rxbuf
 
   // Credits cover the complete messages held
   a_messages_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(messages_r) <= CREDITS)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) messages_r <= RCRED_BITS'(CREDITS))
   else $error("more complete messages than credits");
 
   a_messages_empty :
@@ -305,7 +310,7 @@ module mh_unpack_rxbuf
   // A message never runs past four beats
   a_message_length :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      32'(fill_r) >= MSG_BEATS |-> o_head_valid)
+      fill_r >= COUNT_BITS'(MSG_BEATS) |-> o_head_valid)
   else $error("four beats at the head without an end");
 `endif
 
