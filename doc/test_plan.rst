@@ -98,6 +98,14 @@ Fabric ports
    * - Remote credits exhausted
      - ``top_credits_8_31``
      - ``c_credits_out``
+   * - Remote credits of each channel spent to zero and held there while a
+       message waits to start
+     - ``top_credits_8_31``
+     - ``c_credits_zero_wait_msg``, ``c_credits_zero_wait_str``
+   * - Remote credits of each channel back at their full value (RX_CREDITS)
+       after running out
+     - ``top_credits_8_31``
+     - ``c_credits_full_msg``, ``c_credits_full_str``
    * - Mixed random traffic on both channels at 1/1 with PHY delays of 32, 0
        and 13, the second with uneven load on the two dies
      - ``top_random_s21``, ``top_random_s22``, ``top_random_s23``

@@ -229,8 +229,16 @@ module mh_cov_pack (
     input logic [2:0] i_n1,
     input logic i_proto_err,
     input logic i_null_drop,
-    input logic i_lost_msg
+    input logic i_lost_msg,
+    input logic i_clean,
+    input logic [1:0] i_credits_zero,
+    input logic [1:0] i_credits_full,
+    input logic [1:0] i_start_waiting
 );
+
+  logic [1:0] zero_r;
+  logic       clean_r;
+  logic [1:0] ran_out_r;
 
   c_full_flit :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_body_valid && (i_n0 + i_n1) == 3'd7);
@@ -242,6 +250,35 @@ module mh_cov_pack (
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_null_drop);
   c_lost_msg :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_lost_msg);
+
+  // Credits spent to zero and held there with a message start waiting. A clean-up also
+  // zeroes them, so the cycle before must not be one.
+  c_credits_zero_wait_msg :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      (!i_credits_zero[0] && !i_clean) ##1 (i_credits_zero[0] && i_start_waiting[0]) [*2]);
+  c_credits_zero_wait_str :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      (!i_credits_zero[1] && !i_clean) ##1 (i_credits_zero[1] && i_start_waiting[1]) [*2]);
+
+  // Mark credits that ran out since the last clean-up
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      zero_r    <= '1;
+      clean_r   <= 1'b0;
+      ran_out_r <= '0;
+    end else begin
+      zero_r    <= i_credits_zero;
+      clean_r   <= i_clean;
+      ran_out_r <= i_clean ? '0 : ran_out_r | (i_credits_zero & ~zero_r & {2{!clean_r}});
+    end
+  end
+
+  // Remote credits back at their full value after running out. A die holds its full
+  // credits soon after every bring-up, so the value alone says little.
+  c_credits_full_msg :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) ran_out_r[0] && i_credits_full[0]);
+  c_credits_full_str :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) ran_out_r[1] && i_credits_full[1]);
 
 endmodule
 
@@ -390,14 +427,23 @@ bind mh_lctl mh_cov_lctl u_cov_lctl (
 );
 
 bind mh_pack mh_cov_pack u_cov_pack (
-    .i_clk       (i_clk),
-    .i_rst_n     (i_rst_n),
-    .i_body_valid(o_body_valid),
-    .i_n0        (o_body.hdr.n0),
-    .i_n1        (o_body.hdr.n1),
-    .i_proto_err (o_proto_err),
-    .i_null_drop (o_null_drop),
-    .i_lost_msg  (o_lost_msg != '0)
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_body_valid   (o_body_valid),
+    .i_n0           (o_body.hdr.n0),
+    .i_n1           (o_body.hdr.n1),
+    .i_proto_err    (o_proto_err),
+    .i_null_drop    (o_null_drop),
+    .i_lost_msg     (o_lost_msg != '0),
+    .i_clean        (i_clean),
+    .i_credits_zero ({remote_r[CH_STR] == '0, remote_r[CH_MSG] == '0}),
+    .i_credits_full ({
+      remote_r[CH_STR] == RCRED_BITS'(RX_CREDITS), remote_r[CH_MSG] == RCRED_BITS'(RX_CREDITS)
+    }),
+    .i_start_waiting({
+      head_beats[CH_STR] != '0 && head_sop[CH_STR][0],
+      head_beats[CH_MSG] != '0 && head_sop[CH_MSG][0]
+    })
 );
 
 bind mh_pack_arb mh_cov_pack_arb u_cov_pack_arb (
