@@ -141,6 +141,11 @@ Arbitration
    * - Low-latency message behind earlier messages of its channel
      - ``top_lowlat_behind_7_8``, ``top_lowlat_behind_heavy_1to1``
      - ``c_low_latency_pass``
+   * - Low-latency priority across remote-credit stops and link cycles
+       without a new flit
+     - ``top_lowlat_credit_stop_1to1``, ``top_lowlat_credit_stop_7_8``,
+       ``top_lowlat_stall_1to1``, ``top_lowlat_stall_7_8``
+     - ``c_low_latency_pass``
 
 A four-beat port at 1/1 supplies at most four beats a link cycle, so the
 shares of ``top_weights_4_3`` and ``top_weights_3_4`` are the most that the
@@ -184,18 +189,16 @@ message beats than the queue can send, or with an end mark that does not fall
 on a message end, fails the test too, because the queue that the test follows
 is then not the one that the packer saw.
 
-Two kinds of flit body are counted and not checked, because the specification
-gives no exact figure for them. After a link cycle without a new flit while
-message beats were sendable, the next body may have been held by the link
-layer. A body whose sendable beats change when credits returned in the last
-two link cycles are left out depends on the cycle in which the packer first
-uses a credit. The tests fail when fewer messages than ``min_lowlat`` (no
-earlier message at the port) or ``min_behind`` (at least one) were seen.
-
-In the six ``top_lowlat_exact_*`` and ``top_lowlat_behind_*`` cases of
-``make test``, the sending die held 7 or more remote message credits at every
-flit body and no body went unchecked, so the credit stop of a0 and a body held
-by the link layer are not exercised.
+A returned credit counts as usable from the flit body after the stage that
+checks its word, which is the next cycle of the specification. A body that
+leaves after link cycles without a new flit may have been built in any of
+them, so it must meet the priority of at least one of its possible build
+cycles. A message held back by a credit stop or a held body is excused from
+the exact-latency check, as the Arbitration section allows. The tests fail
+when fewer messages than ``min_lowlat`` (no earlier message at the port) or
+``min_behind`` (at least one) were seen, and the ``top_lowlat_credit_stop_*``
+and ``top_lowlat_stall_*`` cases also fail when fewer bodies than
+``min_credit_stops`` or ``min_stall_bodies`` met a credit stop or a held body.
 
 At 8/31 on both dies, a message one flit late is seen late only at the accept
 phases where a receiving fabric edge falls in the link cycle that the flit
@@ -267,6 +270,9 @@ Link protocol
    * - Replays after a limit retrain's bring-up replay up to REPLAY_LIMIT and
        no further, with no second retrain
      - ``top_replay_limit_cleared_7_8``
+     - none, checked by the test
+   * - Second limit retrain on die B, and limit hits in consecutive link cycles
+     - ``top_replay_limit_twice_b_8_31``, ``top_limit_adjacent_3_4``
      - none, checked by the test
    * - Reserved fmt and an ack outside the window
      - ``unit_retry``
@@ -362,9 +368,15 @@ have retrained the link at the first of them. The quiet-window check does not
 apply to this case, because it corrupts the bring-up replay on purpose.
 
 A bring-up replay with no flit to resend does not start (the specification,
-section Replay), but the tests still let CNT_REPLAY of a die in that position
-read one above the wire. No test provokes limit hits in consecutive link
-cycles, which CNT_REPLAY_LIMIT counts once.
+section Replay), and the tests hold CNT_REPLAY to the replays seen on the wire
+plus one limit replay per retrain.
+
+``top_replay_limit_twice_b_8_31`` repeats the second limit retrain on die B at
+8/31 with a limit of 3. ``top_limit_adjacent_3_4`` sets the limit to 0 and
+sweeps REPLAY_TIMEOUT across the NAK round trip, so that at one setting the
+timeout and the NAK reach the limit in consecutive link cycles. Every step
+must give one limit hit, one CNT_REPLAY_LIMIT count and one link-enable drop
+per retrain.
 
 
 Bring-up and retrain

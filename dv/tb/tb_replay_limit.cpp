@@ -569,15 +569,9 @@ bool test_replay_limit(const CaseFile &cf, const BenchConfig &cfg, Bench &bench)
       return false;
     }
 
-    // Count each limit replay, which sent only its NUL, and allow for bring-up replays with
-    // nothing to resend, which the wire cannot show
+    // Count each limit replay, which sent only its NUL. A bring-up request with nothing to
+    // resend starts no replay and is not counted.
     uint64_t expected = w.replays + (own ? retrains : 0);
-    uint64_t unseen = replay > expected ? replay - expected : 0;
-    if (unseen > 0 && unseen <= trace[d].empty_bringups) {
-      printf("  %s CNT_REPLAY %u counts %llu bring-up replays with no flit to resend\n",
-             die_text(d).c_str(), replay, (unsigned long long)unseen);
-      expected = replay;
-    }
     if (!expect_count(bench, d, "CNT_REPLAY", replay, expected)) return false;
 
     // Every replay of the limited die is a bring-up, NAK or timeout replay
