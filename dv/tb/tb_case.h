@@ -60,6 +60,7 @@ bool test_nak_timeout(const CaseFile &cf, const BenchConfig &cfg, Bench &bench);
 bool test_lowlat(const CaseFile &cf, const BenchConfig &cfg, Bench &bench);
 bool test_apb_reset(const CaseFile &cf, const BenchConfig &cfg, Bench &bench);
 bool test_probe_stall(const CaseFile &cf, const BenchConfig &cfg, Bench &bench);
+bool test_probe_unarmed(const CaseFile &cf, const BenchConfig &cfg, Bench &bench);
 bool corrupt_runs(const CaseFile &cf, BenchConfig &cfg);
 bool test_replay_limit(const CaseFile &cf, const BenchConfig &cfg, Bench &bench);
 bool test_limit_adjacent(const CaseFile &cf, const BenchConfig &cfg, Bench &bench);

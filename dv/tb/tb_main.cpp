@@ -1149,6 +1149,8 @@ int main(int argc, char **argv) {
     ok = tb::test_apb_reset(cf, cfg, bench);
   } else if (test == "probe_stall") {
     ok = tb::test_probe_stall(cf, cfg, bench);
+  } else if (test == "probe_unarmed") {
+    ok = tb::test_probe_unarmed(cf, cfg, bench);
   } else if (test == "sync_after_reset") {
     ok = tb::test_sync_after_reset(cf, cfg, bench);
   } else if (test == "replay_limit") {

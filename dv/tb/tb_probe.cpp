@@ -57,7 +57,95 @@ bool read_status(Bench &bench, int die, uint32_t &status) {
   return read_reg(bench, die, MH_REG_PROBE_STATUS, status);
 }
 
+// Send class 0 messages on the message channel both ways, one at a time
+bool send_class_zero(Bench &bench, int rounds) {
+  for (int r = 0; r < rounds; r++) {
+    for (int sender = 0; sender < kDies; sender++) {
+      size_t sample = 0;
+      uint64_t first_beat_edge = 0;
+      if (!send_one(bench, sender, mh::kChMsg, 0, sample, first_beat_edge)) return false;
+    }
+  }
+  return bench.run_cycles(40);
+}
+
+// Expect PROBE_STATUS, PROBE_TX and PROBE_RX to read 0 on both dies
+bool expect_idle(Bench &bench, const std::string &when) {
+  for (int die = 0; die < kDies; die++) {
+    uint32_t status = 0, half_tx = 0, half_rx = 0;
+    if (!read_status(bench, die, status) || !read_reg(bench, die, MH_REG_PROBE_TX, half_tx) ||
+        !read_reg(bench, die, MH_REG_PROBE_RX, half_rx)) {
+      return false;
+    }
+    printf("    die %s: PROBE_STATUS %u, PROBE_TX %u, PROBE_RX %u\n", kDieName[die], status, half_tx,
+           half_rx);
+    if (status != 0 || half_tx != 0 || half_rx != 0) {
+      bench.fail(std::string("die ") + kDieName[die] + " probe measured a message without an arm " +
+                 when + " (PROBE_STATUS " + std::to_string(status) + ", PROBE_TX " +
+                 std::to_string(half_tx) + ", PROBE_RX " + std::to_string(half_rx) + ")");
+      return false;
+    }
+  }
+  return true;
+}
+
 }  // namespace
+
+// Send class 0 messages on the message channel both ways without an arm, after power-up and
+// after a link reset of both dies, and expect both probes idle. Then arm for the same channel
+// and class and expect the next such message measured.
+bool test_probe_unarmed(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
+  (void)cfg;
+  int rounds = int(cf.number("repeats", 2));
+  uint64_t length = uint64_t(cf.number("reset_length", 40));
+  if (!bring_up(bench)) return false;
+
+  // Send without an arm after power-up
+  printf("  class 0 messages both ways without an arm after power-up\n");
+  if (!send_class_zero(bench, rounds) || !expect_idle(bench, "after power-up")) return false;
+
+  // Reset the link domain of both dies and wait for the link and its credits
+  printf("  link reset of both dies for %llu link cycles\n", (unsigned long long)length);
+  bench.reset(0, kLink, length);
+  bench.reset(1, kLink, length);
+  auto held = [&] { return bench.in_reset(0, kLink) && bench.in_reset(1, kLink); };
+  auto released = [&] { return !bench.in_reset(0, kLink) && !bench.in_reset(1, kLink); };
+  auto active = [&] { return bench.link_active() && bench.credits_ready(); };
+  if (!bench.run_until(held, 10, "the link resets") ||
+      !bench.run_until(released, length + 100, "the link reset release") ||
+      !bench.run_until(active, 5000, "the link and its credits after the resets")) {
+    return false;
+  }
+
+  // Send without an arm after the link reset
+  printf("  class 0 messages both ways without an arm after the link reset\n");
+  if (!send_class_zero(bench, rounds) || !expect_idle(bench, "after a link reset")) return false;
+
+  // Arm both dies for class 0 on the message channel and expect the next message measured
+  printf("  armed for class 0 on the message channel\n");
+  uint32_t ctrl = MH_PROBE_ARM_MASK | (uint32_t(mh::kChMsg) << MH_PROBE_CHANNEL_SHIFT);
+  if (!write_reg(bench, 0, MH_REG_PROBE_CTRL, ctrl) ||
+      !write_reg(bench, 1, MH_REG_PROBE_CTRL, ctrl)) {
+    return false;
+  }
+  size_t sample = 0;
+  uint64_t first_beat_edge = 0;
+  if (!send_one(bench, 0, mh::kChMsg, 0, sample, first_beat_edge)) return false;
+  uint32_t tx_status = 0, rx_status = 0;
+  bool done = false;
+  for (int poll = 0; poll < 20 && !done; poll++) {
+    if (!read_status(bench, 0, tx_status) || !read_status(bench, 1, rx_status)) return false;
+    done = (tx_status & MH_PROBE_TX_DONE_MASK) && (rx_status & MH_PROBE_RX_DONE_MASK);
+  }
+  printf("    PROBE_STATUS %u on die A, %u on die B\n", tx_status, rx_status);
+  if (!done) {
+    bench.fail("done bits never rose after the arm (PROBE_STATUS " + std::to_string(tx_status) +
+               " on the sender, " + std::to_string(rx_status) + " on the receiver)");
+    return false;
+  }
+  printf("  drain\n");
+  return bench.drain(2000);
+}
 
 // Arm the probe on both dies, send one marker and compare the halves with the harness
 bool test_probe(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {

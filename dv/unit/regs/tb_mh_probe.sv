@@ -598,6 +598,53 @@ module tb_mh_probe;
     end
   endtask
 
+  // Plan one class 0 message on the message channel from a sender to the other die, with
+  // its acceptance and load on fabric edges, and give the link cycle of the load
+  task automatic plan_unarmed(input int unsigned sender, input int from, output int load_cycle);
+    int unsigned receiver;
+    int index;
+    int read_cycle;
+    receiver   = DIES - 1 - sender;
+    load_cycle = -1;
+    index      = edge_from(sender, longint'(from), 1);
+    if (index < 0) return;
+    read_cycle = int'(ceil_cycle(edges[sender][index]));
+    index      = edge_from(receiver, longint'(read_cycle) + 4, 0);
+    if (index < 0) return;
+    load_cycle = int'(ceil_cycle(edges[receiver][index]));
+    add_event(sender, read_cycle, "accept", 1'b1);
+    add_event(sender, read_cycle + 2, "take", 1'b1);
+    add_event(receiver, read_cycle, "rx_accept", 1'b1);
+    add_event(receiver, load_cycle, "load", 1'b1);
+  endtask
+
+  // Send class 0 messages on the message channel both ways without an arm, and expect
+  // both halves idle on both dies
+  task automatic run_unarmed(input string when);
+    int load_cycle;
+    $display("phase: class 0 messages both ways without an arm %s", when);
+    channel      = 1'(CH_MSG);
+    marker_class = '0;
+    for (int unsigned round = 0; round < 3; round++) begin
+      for (int unsigned sender = 0; sender < DIES; sender++) begin
+        plan_unarmed(sender, int'(cyc) + 4, load_cycle);
+        if (load_cycle < 0) begin
+          fail("no fabric edge left for a message without an arm");
+          return;
+        end
+        wait_until(load_cycle + DONE_WAIT);
+      end
+    end
+    for (int unsigned die = 0; die < DIES; die++) begin
+      $display("  die %0d: tx done %0b, rx done %0b, PROBE_TX %0d, PROBE_RX %0d", die,
+               tx_done[die], rx_done[die], tx_time[die], rx_time[die]);
+      if (tx_done[die] !== 1'b0 || rx_done[die] !== 1'b0 || tx_time[die] !== '0 ||
+          rx_time[die] !== '0) begin
+        fail($sformatf("die %0d measured a message %s", die, when));
+      end
+    end
+  endtask
+
   function automatic int unsigned ratio_index(input int unsigned p, input int unsigned q);
     foreach (ratios[index]) begin
       if (ratios[index].p == p && ratios[index].q == q) return index;
@@ -632,6 +679,15 @@ module tb_mh_probe;
     wait_cycles(RESET_CYCLES);
     rst_n = 1'b1;
     wait_cycles(2 * Q_MAX);
+    cursor = '{default: 0};
+    run_unarmed("after power-up");
+
+    // Reset again with the schedule running
+    rst_n = 1'b0;
+    wait_cycles(RESET_CYCLES);
+    rst_n = 1'b1;
+    wait_cycles(2 * Q_MAX);
+    run_unarmed("after a reset");
 
     $display("phase: markers from die A to die B");
     cursor = '{default: 0};
