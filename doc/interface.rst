@@ -1151,7 +1151,9 @@ take skips the write of the next cycle. Both writes were planned for the new
 ratio, and skipping them keeps a full link period between every write and the
 fabric edge that reads it. The pending register clears and RATIO_DONE is set only once
 ``i_ratio_p`` and ``i_ratio_q`` show the new ratio, so a change is made in full
-or not at all.
+or not at all. RATIO_ACTIVE shows the ratio that the clocks run, so after a
+strobe that they did not take it keeps the old ratio, and the probe's
+fractions use it too.
 
 The stall of a change is measured on each fabric port of the changing die as a
 gap between two transfers, less one fabric period at the slower of the two

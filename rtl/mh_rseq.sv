@@ -121,6 +121,8 @@ module mh_rseq
   logic [RATIO_BITS-1:0] new_q_r;
   logic [RATIO_BITS-1:0] act_p_r;
   logic [RATIO_BITS-1:0] act_q_r;
+  logic [RATIO_BITS-1:0] act_p;
+  logic [RATIO_BITS-1:0] act_q;
   logic done_r;
   logic [HOLD_READ_BITS-1:0] hold_reads_r;
   logic drained_r;
@@ -430,7 +432,7 @@ module mh_rseq
         new_q_r <= i_pend_q;
       end
 
-      if (!locked_r) begin
+      if (!locked_r || load_miss) begin
         act_p_r <= i_run_p;
         act_q_r <= i_run_q;
       end else if (load_now) begin
@@ -466,6 +468,11 @@ module mh_rseq
   // the slot less than a link period after the write.
   assign rx_wr_held    = (next_r.load && sync_wrong) || load_miss;
 
+  // Report the running ratio in the cycle that finds a strobe missed, because the
+  // strobed ratio is already in act_p_r and act_q_r by then
+  assign act_p         = load_miss ? i_run_p : act_p_r;
+  assign act_q         = load_miss ? i_run_q : act_q_r;
+
   // Link-side outputs
   assign o_rx_wr_en    = plan_r.slot && !rx_wr_held;
   assign o_rx_wr_idx   = plan_r.idx;
@@ -480,10 +487,10 @@ module mh_rseq
   assign o_locked      = locked_r;
   assign o_xing_run    = xing_run_r;
   assign o_sync_err    = sync_err_r;
-  assign o_act_p       = act_p_r;
-  assign o_act_q       = act_q_r;
-  assign o_tx_lat      = (act_p_r == RATIO_BITS'(1'b1)) ? 2'd1 : 2'd2;
-  assign o_rx_lat      = (act_p_r == RATIO_BITS'(1'b1)) ? 2'd1 : 2'd2;
+  assign o_act_p       = act_p;
+  assign o_act_q       = act_q;
+  assign o_tx_lat      = (act_p == RATIO_BITS'(1'b1)) ? 2'd1 : 2'd2;
+  assign o_rx_lat      = (act_p == RATIO_BITS'(1'b1)) ? 2'd1 : 2'd2;
 
   // Allow into the fabric domain
   mh_sync #(
@@ -618,6 +625,11 @@ module mh_rseq
 
   a_load_lock_checked :
   assert property (@(posedge i_lnk_clk) disable iff (!i_lnk_rst_n) o_ratio_load |-> lock_checked_r);
+
+  // The active ratio is the one the clocks run from the first cycle after a strobe
+  a_act_after_load :
+  assert property (@(posedge i_lnk_clk) disable iff (!i_lnk_rst_n)
+      done_r |-> (o_act_p == i_run_p) && (o_act_q == i_run_q));
 
   // Ratio that each cycle of the schedule was planned with
   logic [2*RATIO_BITS-1:0] plan_ratio_r;

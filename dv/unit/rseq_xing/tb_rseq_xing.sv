@@ -46,7 +46,6 @@ module tb_rseq_xing;
   bit pulse_at_strobe = 1'b0;
   bit ignore_strobe = 1'b0;
   int unsigned strobes_ignored = 0;
-  int unsigned missed_hp = 0;
   bit strobe_next = 1'b0;
   int unsigned strobe_pulses = 0;
   int unsigned hp_p[HISTORY];
@@ -407,7 +406,6 @@ module tb_rseq_xing;
     if (load_seen && ignore_strobe) begin
       ignore_strobe = 1'b0;
       strobes_ignored++;
-      missed_hp = hp_no + 1;
     end else if (load_seen) begin
       cur_p = int'(ratio_p);
       cur_q = int'(ratio_q);
@@ -707,7 +705,7 @@ module tb_rseq_xing;
     if (lnk_ready && ratio_load && lnk_k != hp_q[slot] - 1) begin
       fail($sformatf("ratio load in link cycle %0d of %0d", lnk_k, hp_q[slot]));
     end
-    if (lnk_rst_n && !hp_slip[slot] && lnk_hp != missed_hp &&
+    if (lnk_rst_n && !hp_slip[slot] &&
         (int'(act_p) != hp_p[slot] || int'(act_q) != hp_q[slot])) begin
       fail($sformatf(
            "active ratio %0d/%0d while the clock runs %0d/%0d", act_p, act_q, hp_p[slot], hp_q[slot]
@@ -938,10 +936,10 @@ module tb_rseq_xing;
   assert property (@(negedge lnk_clk) disable iff (!lnk_ready)
       ratio_load |-> (lnk_k == hp_q[lnk_hp % HISTORY] - 1));
 
-  // RATIO_ACTIVE shows the strobed ratio until the sequencer has seen a missed strobe
+  // RATIO_ACTIVE shows the ratio that the clocks run, also after a missed strobe
   a_act_ratio :
   assert property (@(negedge lnk_clk) disable iff (!lnk_ready)
-      (lnk_rst_n && !hp_slip[lnk_hp % HISTORY] && lnk_hp != missed_hp) |->
+      (lnk_rst_n && !hp_slip[lnk_hp % HISTORY]) |->
       (int'(act_p) == hp_p[lnk_hp % HISTORY] && int'(act_q) == hp_q[lnk_hp % HISTORY]));
 
   a_sync_stop_link :
