@@ -1830,15 +1830,17 @@ Latency probe
 The probe measures the latency of one marker message. Writing PROBE_CTRL with
 ARM set clears both done bits, and the next message on the chosen channel
 whose beat 0 bits [2:0] equal CLASS is the marker. Arm the probe on both dies
-while no marker message is queued or in flight. On the transmitting die,
-PROBE_TX is the time from the fabric edge that accepted the marker to the link
-edge after which the flit carrying its first beat is on ``o_phy_tx_data``. On
-the receiving die, PROBE_RX is the time from the link edge after which that
-flit is on ``i_phy_rx_data`` to the fabric edge after which the first beat is
-valid on the port. Fabric edges are placed on the link time line through the
-sequencer's schedule. In link cycle k of a hyperperiod, with a = kp mod q, a
-fabric edge lies (q - a)/p link periods after the cycle's opening edge, or on
-it when a = 0.
+while no marker message is queued or in flight. After any reset of the link
+domain, power-up included, the probe is idle until it is armed. It takes no
+marker, so PROBE_STATUS, PROBE_TX and PROBE_RX read 0 whatever traffic passes.
+On the transmitting die, PROBE_TX is the time from the fabric edge that
+accepted the marker to the link edge after which the flit carrying its first
+beat is on ``o_phy_tx_data``. On the receiving die, PROBE_RX is the time from
+the link edge after which that flit is on ``i_phy_rx_data`` to the fabric edge
+after which the first beat is valid on the port. Fabric edges are placed on
+the link time line through the sequencer's schedule. In link cycle k of a
+hyperperiod, with a = kp mod q, a fabric edge lies (q - a)/p link periods
+after the cycle's opening edge, or on it when a = 0.
 
 Each half is rounded down to a multiple of 1/32 link cycle, so PROBE_TX of the
 transmitting die plus PROBE_RX of the receiving die is between L - 60/992 and

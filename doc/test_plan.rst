@@ -591,6 +591,10 @@ Resets and registers
        for 0, 100 and 300 more link cycles
      - ``top_probe_stall_0``, ``top_probe_stall_100``, ``top_probe_stall_300``
      - none, checked by the tests
+   * - Probe not armed since power-up or a link reset, with messages of class
+       0 on the message channel in both directions
+     - ``unit_regs``, ``top_probe_unarmed``
+     - none, checked by the tests
    * - APB write that meets a one-cycle link reset request 0 to 14 link
        cycles after it starts, at 1/1 and 7/8
      - ``top_apb_reset_1_1``, ``top_apb_reset_7_8``

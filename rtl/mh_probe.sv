@@ -63,6 +63,7 @@ module mh_probe
   logic [RATIO_BITS-1:0] edge_dist;
   logic [RATIO_BITS-1:0] last_dist_r;
   logic [RATIO_BITS-1:0] last_p_r;
+  logic armed_r;
   logic channel_r;
   logic [CLASS_BITS-1:0] class_r;
   logic [CHANNELS-1:0] tx_open_r;
@@ -198,10 +199,20 @@ module mh_probe
                        (i_txs[channel_r].out_class == class_r);
 
   // Take the first marker after arming on each side
-  assign accept_take = !i_arm && !accepted_r && accept_seen;
+  assign accept_take = armed_r && !i_arm && !accepted_r && accept_seen;
   assign depart_take = !i_arm && accepted_r && !departed_r && depart_seen;
-  assign arrive_take = !i_arm && !arrived_r && arrive_seen;
+  assign arrive_take = armed_r && !i_arm && !arrived_r && arrive_seen;
   assign valid_take = !i_arm && arrived_r && !valid_r && valid_seen;
+
+  // Stay idle from reset until the first arm. The channel and class reset to class 0 of
+  // the message channel, which would otherwise match the first such message.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      armed_r <= 1'b0;
+    end else if (i_arm) begin
+      armed_r <= 1'b1;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -336,6 +347,11 @@ module mh_probe
 
   a_accum_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) accum_r < i_act_q || i_act_q == '0);
+
+  // Idle from reset until the first arm
+  a_idle_until_armed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !armed_r |-> !accepted_r && !arrived_r && !o_tx_done && !o_rx_done);
 `endif
 
 endmodule

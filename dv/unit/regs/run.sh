@@ -47,5 +47,16 @@ for seed in "${seeds[@]}"; do
     echo "probe: seed $seed failed"
     failed=1
   fi
+
+  echo "probe: unarmed, seed $seed"
+  if "$build/probe/Vtb_mh_probe" "+seed=$seed" +unarmed +verilator+rand+reset+2 "+verilator+seed+$seed" \
+    >"$build/probe/unarmed_seed_$seed.log" 2>&1 && grep -q "^PASS" "$build/probe/unarmed_seed_$seed.log"; then
+    grep -E "^phase|^  " "$build/probe/unarmed_seed_$seed.log" | sed 's/^/  /'
+    echo "probe: unarmed, seed $seed passed"
+  else
+    tail -n 20 "$build/probe/unarmed_seed_$seed.log"
+    echo "probe: unarmed, seed $seed failed"
+    failed=1
+  fi
 done
 exit $failed

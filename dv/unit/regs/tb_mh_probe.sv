@@ -645,52 +645,31 @@ module tb_mh_probe;
     end
   endtask
 
-  function automatic int unsigned ratio_index(input int unsigned p, input int unsigned q);
-    foreach (ratios[index]) begin
-      if (ratios[index].p == p && ratios[index].q == q) return index;
-    end
-    return 0;
-  endfunction
-
-  initial begin
-    int unsigned ratio_seen_a;
-    int unsigned pairs;
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    void'($urandom(seed));
-    errors       = 0;
-    tests        = 0;
-    late_reads   = 0;
-    unpaired_reads = 0;
-    changed_tx   = 0;
-    changed_rx   = 0;
-    worst_error  = 0.0;
-    cyc          = 0;
-    arm          = '0;
-    channel      = 1'b0;
-    marker_class = '0;
-
-    build_ratios();
-    $display("phase: schedules for %0d ratios over %0d link cycles", ratios.size(), CYCLES);
-    build_schedule(DIE_A);
-    build_schedule(DIE_B);
-    drive_cycle();
-
-    rst_n = 1'b0;
-    wait_cycles(RESET_CYCLES);
-    rst_n = 1'b1;
-    wait_cycles(2 * Q_MAX);
-    cursor = '{default: 0};
+  // Check the probes idle after power-up and after a second reset, then arm them for the
+  // same channel and class and expect the next message measured
+  task automatic run_unarmed_resets();
+    int read_cycle;
+    int load_cycle;
     run_unarmed("after power-up");
-
-    // Reset again with the schedule running
     rst_n = 1'b0;
     wait_cycles(RESET_CYCLES);
     rst_n = 1'b1;
     wait_cycles(2 * Q_MAX);
     run_unarmed("after a reset");
 
+    $display("phase: class 0 message on the message channel after an arm");
+    arm_now('1);
+    plan_marker(int'(cyc) + 4, 1'b1, read_cycle, load_cycle);
+    wait_until(load_cycle + DONE_WAIT);
+    expect_done(1'b1, "message after the arm");
+  endtask
+
+  // Markers from die A to die B over the whole schedule, then the arm corners
+  task automatic run_markers();
+    int unsigned ratio_seen_a;
+    int unsigned pairs;
+
     $display("phase: markers from die A to die B");
-    cursor = '{default: 0};
     while (cyc + 1000 < CYCLES && errors < 20) begin
       run_one();
       if (tests % 4000 == 0 && tests != 0) $display("  %0d markers, %0d errors", tests, errors);
@@ -718,6 +697,48 @@ module tb_mh_probe;
     run_arm_corners();
     if (ratio_seen_a != ratios.size()) fail("not every ratio was measured on the transmit side");
     if (late_reads == 0 || changed_tx == 0 || changed_rx == 0) fail("a corner was not reached");
+  endtask
+
+  function automatic int unsigned ratio_index(input int unsigned p, input int unsigned q);
+    foreach (ratios[index]) begin
+      if (ratios[index].p == p && ratios[index].q == q) return index;
+    end
+    return 0;
+  endfunction
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    errors       = 0;
+    tests        = 0;
+    late_reads   = 0;
+    unpaired_reads = 0;
+    changed_tx   = 0;
+    changed_rx   = 0;
+    worst_error  = 0.0;
+    cyc          = 0;
+    arm          = '0;
+    channel      = 1'b0;
+    marker_class = '0;
+
+    build_ratios();
+    $display("phase: schedules for %0d ratios over %0d link cycles", ratios.size(), CYCLES);
+    build_schedule(DIE_A);
+    build_schedule(DIE_B);
+    drive_cycle();
+
+    rst_n = 1'b0;
+    wait_cycles(RESET_CYCLES);
+    rst_n = 1'b1;
+    wait_cycles(2 * Q_MAX);
+    cursor = '{default: 0};
+
+    // Run the unarmed checks alone when asked, so the marker runs keep their stimulus
+    if ($test$plusargs("unarmed")) begin
+      run_unarmed_resets();
+    end else begin
+      run_markers();
+    end
     if (errors == 0) begin
       $display("PASS");
     end else begin

@@ -287,5 +287,4 @@ name.
 | Bring-up assumptions | The quiet window assumes in-order delivery, a PHY delay of at most 32 link cycles, and held words delivered within that delay after link-up (the specification, section Bring-up). Each bring-up takes 128 link cycles longer. |
 | Testbench limits | The fabric-reset loss window accepts a message that was still on the wire when the crossings stopped, and no run reaches its bound of 12 messages. A NUL is held to the seq of the next sequenced word or of a later NUL, with a skip allowed only over flits that an ack received 8 link cycles before the NUL covers (no run has needed it), and a NUL followed only by an INIT is not checked. The ready probe checks `o_msg_tx_ready` and `o_msg_rx_valid`, the outputs whose register rule the specification states. The stream port's TREADY and TVALID are measured but not checked, and a two-state probe sees a dependence only where it changes the output in the state at hand. CNT_TIMEOUT is exact only when every NAK received found flits outstanding, and otherwise bounded from both sides. A low-latency flit body that leaves after link cycles without a new flit is held to the most lenient of its possible build cycles. Limit requests in consecutive link cycles are covered only for die A at 3/4 with a limit of 0, and the second limit retrain for die A at 7/8 with a limit of 2 and die B at 8/31 with a limit of 3. A listed known issue counts as its known failure whatever check it fails on. The error-counter comparison with the wire is skipped for a die that had a link reset in the case, because the reset clears its counters. |
 | Assertions that cannot fire here | The X checks of `mh_rf` and `mh_ram_sp` do nothing in two-state Verilator, and their range checks are built only for depths that are not a power of two, which the block does not use. |
-| Latency probe after a link reset | The probe leaves a link reset set up as if armed for class 0 on the message channel, so the first such message is measured and PROBE_STATUS can show a result without an arm. The specification does not say whether the probe starts armed. Arm it before you read a result. |
 | `apb_reset` reads an internal name | `top_apb_reset_*` reads the register file's acknowledge toggle by its Verilator name, because no port shows a write performed one cycle before a link reset request. |
