@@ -1268,16 +1268,28 @@ After a reset of either domain, the register crossing stays closed until the
 other domain has echoed six flips of a flush bit, so no request from before the
 reset is ever executed. An access that starts after the register file's link
 reset has ended never ends with PSLVERR. It waits at most 28 link cycles plus
-28 APB cycles while the APB period is above a fifth of the link period. An
-access that was waiting when the link reset started ends with PSLVERR after 8
-APB cycles, and any effect it had was cleared by the reset.
+28 APB cycles while the APB period is above a fifth of the link period.
 
 From the first link edge that samples ``i_lnk_rst_n`` low, the register file
-performs no access and holds its acknowledge, so an access still in progress
-ends with PSLVERR once the APB side sees the link domain in reset. An access
-that the register file performed before that edge can still end without
-PSLVERR, because its acknowledge may reach the APB side first. Its effect is
-then lost with the rest of the register file.
+performs no access and holds its acknowledge. An access that meets a link reset
+ends according to how far it had gone:
+
+- An access that the register file performed before that edge can still end
+  without PSLVERR, because its acknowledge may reach the APB side first. Its
+  effect is then lost with the rest of the register file.
+- An access that had been passed to the link domain but not performed ends
+  with PSLVERR once the APB side sees the register file closed by the reset.
+- An access that was still waiting to be passed to the link domain, because
+  it started during the reset or during the flush of an earlier reset, ends
+  with PSLVERR once the APB side has seen the link logic in reset in 8
+  consecutive APB cycles. If the link logic leaves reset before that, as with
+  a short link reset and a slow APB clock, the access waits for the new flush
+  and is then performed on the reset register file, so it ends without
+  PSLVERR and takes effect.
+
+An access that ends with PSLVERR in these cases was either not performed or
+performed before the reset, which then cleared its effect with the rest of the
+register file.
 
 
 Registers
@@ -1292,8 +1304,8 @@ access at a time, in one link cycle, and a read returns the register as it
 stood at the start of that link cycle.
 
 An access to an unmapped word and a write to a read-only register end with
-PSLVERR and change nothing, and so does an access that meets a link-domain
-reset (see Resets). PRDATA is zero in the PREADY cycle of a write and of every
+PSLVERR and change nothing. Resets gives the outcome of an access that meets a
+link-domain reset. PRDATA is zero in the PREADY cycle of a write and of every
 access that ends with PSLVERR. After a reset of either domain, an access waits
 with PREADY low for the reset handshake of Resets. An access cut short by an
 APB reset may or may not have been performed.
@@ -1889,10 +1901,12 @@ Errors
    * - invalid ratio, or a ratio write while one is pending
      - refuse, keep the old values
      - RATIO_ERR.INVALID or RATIO_ERR.BUSY, ERR_STATUS.RATIO
-   * - APB access to an unmapped address, a write to a read-only register, or
-       an access that meets a link-domain reset
+   * - APB access to an unmapped address, or a write to a read-only register
      - no effect
      - PSLVERR
+   * - APB access that meets a link-domain reset
+     - as set out in Resets
+     - PSLVERR, except as set out in Resets
    * - reserved stream end code (3)
      - taken as an end without TLAST
      - nothing

@@ -1118,6 +1118,45 @@ module tb_mh_regs;
     $display("  %0d of 60 writes ended with PSLVERR", errors_seen);
   endtask
 
+  // A write still waiting for the handshake of one link-domain reset when a second one
+  // starts. It ends with PSLVERR only once the APB side has seen the link domain in reset in
+  // 8 consecutive APB cycles, and otherwise waits for the new handshake and is performed.
+  task automatic check_waiting_write(input int length, input bit expect_err);
+    logic [31:0] data;
+    access_e result;
+    access_e write_result;
+    string state;
+    $display("phase: waiting write meets a link-domain reset of %0d cycles, APB period %0d ps",
+             length, 2 * apb_half);
+    link_reset(0, 1);
+    state = "none";
+    fork
+      link_reset(8, length);
+      write_reg(LL_CLASS, 32'h3, write_result);
+      begin
+        @(negedge lnk_rst_n);
+        state = u_dut.u_apb.state_r.name();
+      end
+    join
+    $display("  APB state at the second reset %s, write ended %s", state, write_result.name());
+    if (state != "APB_PEND") fail($sformatf("write was in state %s at the second reset", state));
+
+    // Expect a write that ended with PSLVERR to have no effect, and one without to be performed
+    read_reg(LL_CLASS, data, result);
+    for (int attempt = 0; attempt < 200 && result != ACCESS_OK; attempt++) begin
+      read_reg(LL_CLASS, data, result);
+    end
+    if (result != ACCESS_OK) fail("no access completes after the second link reset");
+    if (expect_err) begin
+      if (write_result != ACCESS_ERR) fail("waiting write ended without PSLVERR");
+      if (data != 32'h0) fail("waiting write that ended with PSLVERR took effect");
+    end else begin
+      if (write_result != ACCESS_OK) fail("waiting write ended with PSLVERR");
+      if (data != 32'h3) fail($sformatf("waiting write not performed, LL_CLASS 0x%08x", data));
+    end
+    write_ok(LL_CLASS, 32'h0);
+  endtask
+
   // Random accesses with resets of either side at random points
   task automatic stress(input int rounds);
     logic [15:0] model;
@@ -1359,6 +1398,8 @@ module tb_mh_regs;
     check_double_reset(1'b1);
     check_double_reset(1'b0);
     check_write_between_link_resets();
+    check_waiting_write(1, 1'b0);
+    check_waiting_write(40, 1'b1);
     apb_half = 700;
     check_link_reset(1);
     check_link_reset(1, 1'b0);
@@ -1367,6 +1408,8 @@ module tb_mh_regs;
     check_double_reset(1'b1);
     check_double_reset(1'b0);
     check_write_between_link_resets();
+    check_waiting_write(1, 1'b0);
+    check_waiting_write(8, 1'b1);
     measure_first_access(700);
     measure_first_access(1563);
     measure_first_access(5000);
