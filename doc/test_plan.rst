@@ -599,6 +599,11 @@ Resets and registers
        cycles after it starts, at 1/1 and 7/8
      - ``top_apb_reset_1_1``, ``top_apb_reset_7_8``
      - none, checked by the tests
+   * - APB write still waiting for the flush of one link reset when a second
+       one starts, performed after a reset of 1 link cycle and ended with
+       PSLVERR after one of 40 (APB period 10 ns) or 8 (APB period 1.4 ns)
+     - ``unit_regs``
+     - none, checked by the test
 
 The ``top_reset_full_*`` tests stall every consumer until both dies have
 spent their remote credits, and check from the model that the reset die holds
