@@ -611,10 +611,19 @@ Resets and registers
        for 0, 100 and 300 more link cycles
      - ``top_probe_stall_0``, ``top_probe_stall_100``, ``top_probe_stall_300``
      - none, checked by the tests
+   * - Probe not armed since power-up or a link reset, with messages of class
+       0 on the message channel in both directions
+     - ``unit_regs``, ``top_probe_unarmed``
+     - none, checked by the tests
    * - APB write that meets a one-cycle link reset request 0 to 14 link
        cycles after it starts, at 1/1 and 7/8
      - ``top_apb_reset_1_1``, ``top_apb_reset_7_8``
      - none, checked by the tests
+   * - APB write still waiting for the flush of one link reset when a second
+       one starts, performed after a reset of 1 link cycle and ended with
+       PSLVERR after one of 40 (APB period 10 ns) or 8 (APB period 1.4 ns)
+     - ``unit_regs``
+     - none, checked by the test
 
 The ``top_reset_full_*`` tests stall every consumer until both dies have
 spent their remote credits, and check from the model that the reset die holds

@@ -598,43 +598,78 @@ module tb_mh_probe;
     end
   endtask
 
-  function automatic int unsigned ratio_index(input int unsigned p, input int unsigned q);
-    foreach (ratios[index]) begin
-      if (ratios[index].p == p && ratios[index].q == q) return index;
-    end
-    return 0;
-  endfunction
+  // Plan one class 0 message on the message channel from a sender to the other die, with
+  // its acceptance and load on fabric edges, and give the link cycle of the load
+  task automatic plan_unarmed(input int unsigned sender, input int from, output int load_cycle);
+    int unsigned receiver;
+    int index;
+    int read_cycle;
+    receiver   = DIES - 1 - sender;
+    load_cycle = -1;
+    index      = edge_from(sender, longint'(from), 1);
+    if (index < 0) return;
+    read_cycle = int'(ceil_cycle(edges[sender][index]));
+    index      = edge_from(receiver, longint'(read_cycle) + 4, 0);
+    if (index < 0) return;
+    load_cycle = int'(ceil_cycle(edges[receiver][index]));
+    add_event(sender, read_cycle, "accept", 1'b1);
+    add_event(sender, read_cycle + 2, "take", 1'b1);
+    add_event(receiver, read_cycle, "rx_accept", 1'b1);
+    add_event(receiver, load_cycle, "load", 1'b1);
+  endtask
 
-  initial begin
-    int unsigned ratio_seen_a;
-    int unsigned pairs;
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    void'($urandom(seed));
-    errors       = 0;
-    tests        = 0;
-    late_reads   = 0;
-    unpaired_reads = 0;
-    changed_tx   = 0;
-    changed_rx   = 0;
-    worst_error  = 0.0;
-    cyc          = 0;
-    arm          = '0;
-    channel      = 1'b0;
+  // Send class 0 messages on the message channel both ways without an arm, and expect
+  // both halves idle on both dies
+  task automatic run_unarmed(input string when);
+    int load_cycle;
+    $display("phase: class 0 messages both ways without an arm %s", when);
+    channel      = 1'(CH_MSG);
     marker_class = '0;
+    for (int unsigned round = 0; round < 3; round++) begin
+      for (int unsigned sender = 0; sender < DIES; sender++) begin
+        plan_unarmed(sender, int'(cyc) + 4, load_cycle);
+        if (load_cycle < 0) begin
+          fail("no fabric edge left for a message without an arm");
+          return;
+        end
+        wait_until(load_cycle + DONE_WAIT);
+      end
+    end
+    for (int unsigned die = 0; die < DIES; die++) begin
+      $display("  die %0d: tx done %0b, rx done %0b, PROBE_TX %0d, PROBE_RX %0d", die,
+               tx_done[die], rx_done[die], tx_time[die], rx_time[die]);
+      if (tx_done[die] !== 1'b0 || rx_done[die] !== 1'b0 || tx_time[die] !== '0 ||
+          rx_time[die] !== '0) begin
+        fail($sformatf("die %0d measured a message %s", die, when));
+      end
+    end
+  endtask
 
-    build_ratios();
-    $display("phase: schedules for %0d ratios over %0d link cycles", ratios.size(), CYCLES);
-    build_schedule(DIE_A);
-    build_schedule(DIE_B);
-    drive_cycle();
-
+  // Check the probes idle after power-up and after a second reset, then arm them for the
+  // same channel and class and expect the next message measured
+  task automatic run_unarmed_resets();
+    int read_cycle;
+    int load_cycle;
+    run_unarmed("after power-up");
     rst_n = 1'b0;
     wait_cycles(RESET_CYCLES);
     rst_n = 1'b1;
     wait_cycles(2 * Q_MAX);
+    run_unarmed("after a reset");
+
+    $display("phase: class 0 message on the message channel after an arm");
+    arm_now('1);
+    plan_marker(int'(cyc) + 4, 1'b1, read_cycle, load_cycle);
+    wait_until(load_cycle + DONE_WAIT);
+    expect_done(1'b1, "message after the arm");
+  endtask
+
+  // Markers from die A to die B over the whole schedule, then the arm corners
+  task automatic run_markers();
+    int unsigned ratio_seen_a;
+    int unsigned pairs;
 
     $display("phase: markers from die A to die B");
-    cursor = '{default: 0};
     while (cyc + 1000 < CYCLES && errors < 20) begin
       run_one();
       if (tests % 4000 == 0 && tests != 0) $display("  %0d markers, %0d errors", tests, errors);
@@ -662,6 +697,48 @@ module tb_mh_probe;
     run_arm_corners();
     if (ratio_seen_a != ratios.size()) fail("not every ratio was measured on the transmit side");
     if (late_reads == 0 || changed_tx == 0 || changed_rx == 0) fail("a corner was not reached");
+  endtask
+
+  function automatic int unsigned ratio_index(input int unsigned p, input int unsigned q);
+    foreach (ratios[index]) begin
+      if (ratios[index].p == p && ratios[index].q == q) return index;
+    end
+    return 0;
+  endfunction
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    errors       = 0;
+    tests        = 0;
+    late_reads   = 0;
+    unpaired_reads = 0;
+    changed_tx   = 0;
+    changed_rx   = 0;
+    worst_error  = 0.0;
+    cyc          = 0;
+    arm          = '0;
+    channel      = 1'b0;
+    marker_class = '0;
+
+    build_ratios();
+    $display("phase: schedules for %0d ratios over %0d link cycles", ratios.size(), CYCLES);
+    build_schedule(DIE_A);
+    build_schedule(DIE_B);
+    drive_cycle();
+
+    rst_n = 1'b0;
+    wait_cycles(RESET_CYCLES);
+    rst_n = 1'b1;
+    wait_cycles(2 * Q_MAX);
+    cursor = '{default: 0};
+
+    // Run the unarmed checks alone when asked, so the marker runs keep their stimulus
+    if ($test$plusargs("unarmed")) begin
+      run_unarmed_resets();
+    end else begin
+      run_markers();
+    end
     if (errors == 0) begin
       $display("PASS");
     end else begin
