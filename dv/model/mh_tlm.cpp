@@ -387,6 +387,7 @@ void WireMonitor::rebase() {
     partial_[ch].clear();
     returned[ch] = 0;
     started[ch] = 0;
+    ended[ch] = 0;
   }
   fresh_rebases++;
 }
@@ -410,7 +411,14 @@ std::string WireMonitor::take_beat(int ch, uint64_t beat, bool end, int scode) {
     if (m.nul && m.len != 0) return "null placeholder longer than one beat";
   }
   part.clear();
+  ended[ch]++;
   return model_[ch]->wire(m);
+}
+
+// Messages that ended in new flits up to the one with this seq, which an ack of it covers
+uint64_t WireMonitor::ended_through(int seq, int ch) const {
+  if (!sent_valid_[seq]) return ended[ch];
+  return ended_at_[seq][ch];
 }
 
 std::string WireMonitor::word(const Flit &f, WireMonitor &reverse, bool strict_nul_seq) {
@@ -495,14 +503,15 @@ std::string WireMonitor::word(const Flit &f, WireMonitor &reverse, bool strict_n
   channel_beats[kChMsg] += f.n0;
   channel_beats[kChStr] += f.n1;
 
-  // Return credits
+  // Return credits only for messages whose end this word's ack shows as accepted
   int cred[kChannels] = {f.cred0, f.cred1};
   for (int ch = 0; ch < kChannels; ch++) {
     returned[ch] += cred[ch];
-    if (returned[ch] > kRxCredits + reverse.started[ch]) {
+    uint64_t freed = reverse.ended_through(f.ack, ch);
+    if (returned[ch] > kRxCredits + freed) {
       return "channel " + std::to_string(ch) + " credits returned (" +
-             std::to_string(returned[ch]) + ") exceed RX_CREDITS plus messages received (" +
-             std::to_string(reverse.started[ch]) + ")";
+             std::to_string(returned[ch]) + ") exceed RX_CREDITS plus the messages that ended " +
+             "in flits up to ack " + std::to_string(f.ack) + " (" + std::to_string(freed) + ")";
     }
   }
 
@@ -522,6 +531,7 @@ std::string WireMonitor::word(const Flit &f, WireMonitor &reverse, bool strict_n
              " returned)";
     }
   }
+  for (int ch = 0; ch < kChannels; ch++) ended_at_[f.seq][ch] = ended[ch];
   return "";
 }
 

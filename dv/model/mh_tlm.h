@@ -145,6 +145,7 @@ class WireMonitor {
   bool partial_open(int ch) const { return !partial_[ch].empty(); }
   int next_seq() const { return next_seq_; }
   int ack_seen() const { return ack_seen_; }
+  uint64_t ended_through(int seq, int ch) const;
 
   // Link resets that the test has issued allow a fresh INIT after activity
   int fresh_allowed = 0;
@@ -170,6 +171,7 @@ class WireMonitor {
   uint64_t channel_beats[kChannels] = {0, 0};
   uint64_t returned[kChannels] = {0, 0};
   uint64_t started[kChannels] = {0, 0};
+  uint64_t ended[kChannels] = {0, 0};
 
  private:
   std::string take_beat(int ch, uint64_t beat, bool end, int scode);
@@ -183,6 +185,7 @@ class WireMonitor {
   int ack_seen_ = kSeqMod - 1;
   std::array<Flit, kSeqMod> sent_{};
   std::array<bool, kSeqMod> sent_valid_{};
+  std::array<std::array<uint64_t, kChannels>, kSeqMod> ended_at_{};
   std::vector<uint64_t> partial_[kChannels];
 };
 

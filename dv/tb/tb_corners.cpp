@@ -22,6 +22,14 @@ constexpr size_t kRxCredits = mh::kRxCredits;
 // Link cycles from a word leaving the transmit register to the far receive buffer
 constexpr uint64_t kPhyToBuffer = 4;
 
+// Link cycles from a credit return on the wire until its message is surely in the fabric-side
+// receive buffer: the flit body, then the receive crossing of under T + T_fab at 1/4
+constexpr uint64_t kCreditToFabric = 16;
+
+// Fabric edges after a sync error's withheld pulse by which the transmit ports have closed:
+// two link edges to detect and stop, then the three of the synchronizer, and one to spare
+constexpr uint64_t kSyncCloseEdges = 6;
+
 std::string die_text(int die) { return std::string("die ") + kDieName[die]; }
 
 bool read_counter(Bench &bench, int die, uint32_t addr, const char *name, uint32_t &value) {
@@ -162,11 +170,18 @@ bool test_reset(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
   }
   block_ports(bench, stalled, true);
 
-  // Keep the wire position of each message from here on
+  // Keep the wire position of each message from here on, and the credits that the die has
+  // returned for the far die's messages, each of which has left its link-side receive buffer
   std::map<uint64_t, std::array<size_t, mh::kChannels>> wired;
+  std::map<uint64_t, std::array<uint64_t, mh::kChannels>> freed;
+  uint64_t rebases = bench.wire[die]->fresh_rebases;
   auto note = [&] {
     std::array<size_t, mh::kChannels> &at = wired[bench.link_cycle()];
-    for (int ch = 0; ch < mh::kChannels; ch++) at[ch] = bench.model[die][ch].wired_index();
+    std::array<uint64_t, mh::kChannels> &returned = freed[bench.link_cycle()];
+    for (int ch = 0; ch < mh::kChannels; ch++) {
+      at[ch] = bench.model[die][ch].wired_index();
+      returned[ch] = bench.wire[die]->returned[ch];
+    }
   };
   uint64_t traffic_end = bench.link_cycle() + uint64_t(cf.number("reset_after", 1000));
   auto traffic_done = [&] {
@@ -349,11 +364,28 @@ bool test_reset(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
              die_text(die).c_str(), kChannelName[ch], keep, unaccepted, late_accepts);
       // A transfer accepted during the reset is a violation of its own, and may be lost
       out.open_loss(event, keep, unaccepted + kTxqMessages + kXingSlots + late_accepts, false);
-      in.open_loss(event, in.delivered_index(), kRxCredits + kXingSlots, false);
+
+      // Keep the far die's messages that the fabric-side receive buffer held. After the one
+      // fresh bring-up the die returned RX_CREDITS and then one credit per message that left
+      // its link-side buffer, in order, so those returned well before the reset are in it.
+      size_t keep_in = in.delivered_index();
+      auto moved = freed.upper_bound(start > kCreditToFabric ? start - kCreditToFabric : 0);
+      if (moved != freed.begin() && bench.wire[die]->fresh_rebases == rebases && in.lost() == 0) {
+        uint64_t returned = std::prev(moved)->second[size_t(ch)];
+        if (returned > kRxCredits) {
+          keep_in = std::max(keep_in, std::min(in.accepted(), size_t(returned - kRxCredits)));
+        }
+      }
+      printf("  %s %s: %zu messages delivered, %zu more held on the fabric side are kept\n",
+             die_text(far).c_str(), kChannelName[ch], in.delivered_index(),
+             keep_in - in.delivered_index());
+      in.open_loss(event, keep_in, kRxCredits + kXingSlots, false);
     } else if (domain == kFabric) {
-      // Leave the far-direction limit open, because the far die's messages enter the receive
-      // crossing until the link side stops it, some link edges after the request
-      out.open_loss(event, out.delivered_index(), kXingSlots);
+      // Only the last XING_SLOTS transfers can still be in the transmit crossing. Leave the
+      // far-direction limit open, because the far die's messages enter the receive crossing
+      // until the link side stops it, some link edges after the request.
+      size_t recent = out.accepted() > kXingSlots ? out.accepted() - kXingSlots : 0;
+      out.open_loss(event, std::max(out.delivered_index(), recent), kXingSlots);
       in.open_loss(event, in.delivered_index(), kRxoMessages + kXingSlots, false);
     }
   }
@@ -574,12 +606,14 @@ bool test_sync(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
   if (!bring_up(bench) || !apply_traffic(cf, bench)) return false;
   if (!bench.run_cycles(uint64_t(cf.number("fault_after", 1500)))) return false;
 
-  // Open the loss windows, then inject at the next boundary
+  // Open the loss windows, then inject at the next boundary. Only the last XING_SLOTS
+  // transfers of the die's transmit ports can still be in its transmit crossing.
   size_t moved[2][mh::kChannels];
   for (int ch = 0; ch < mh::kChannels; ch++) {
     std::string event = die_text(die) + " sync error";
-    bench.model[die][ch].open_loss(event, bench.model[die][ch].delivered_index(), kXingSlots,
-                                   false);
+    mh::ChannelModel &out = bench.model[die][ch];
+    size_t recent = out.accepted() > kXingSlots ? out.accepted() - kXingSlots : 0;
+    out.open_loss(event, std::max(out.delivered_index(), recent), kXingSlots, false);
     bench.model[far][ch].open_loss(event, bench.model[far][ch].delivered_index(), kXingSlots,
                                    false);
   }
@@ -588,12 +622,29 @@ bool test_sync(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
     return false;
   }
 
-  // Messages accepted until the relock may be in a stopped crossing too
+  // A far message that had not reached the wire when the link side stopped cannot be in the
+  // receive crossing
+  for (int ch = 0; ch < mh::kChannels; ch++) {
+    mh::ChannelModel &in = bench.model[far][ch];
+    in.cap_loss_limit(in.wired_index());
+  }
+
+  // Messages accepted until the transmit ports close may be in the stopped crossing too, but
+  // none that the restarted crossings take
+  uint64_t closed = bench.fabric_edges[die] + kSyncCloseEdges;
+  if (!bench.run_until([&] { return bench.fabric_edges[die] >= closed; }, 1000,
+                       "the transmit ports to close after the sync error")) {
+    return false;
+  }
   int q = bench.fabric[die].q;
-  if (!bench.run_cycles(uint64_t(3 * q + 8))) return false;
   for (int ch = 0; ch < mh::kChannels; ch++) {
     bench.model[die][ch].fix_loss_limit();
-    bench.model[far][ch].fix_loss_limit();
+    printf("  %s %s: messages accepted from %zu on may not be lost, fixed at link cycle %llu\n",
+           die_text(die).c_str(), kChannelName[ch], bench.model[die][ch].accepted(),
+           (unsigned long long)bench.link_cycle());
+  }
+  if (!bench.run_cycles(uint64_t(3 * q + 8))) return false;
+  for (int ch = 0; ch < mh::kChannels; ch++) {
     moved[0][ch] = bench.tx[die][ch].accepted;
     moved[1][ch] = bench.rx[die][ch].delivered;
   }
