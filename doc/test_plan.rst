@@ -541,6 +541,10 @@ Resets and registers
        ``top_reset_link_split_1_2_1to1``, ``top_reset_link_far_full_7_8``,
        ``top_reset_link_far_full_1_4``, ``top_reset_link_8_31_mid``
      - ``c_link_reset_alone``
+   * - Link reset alone while slow consumers leave messages in the
+       fabric-side receive buffer, each of which must be delivered
+     - ``top_reset_link_held_7_8``, ``top_reset_link_held_1_4``
+     - ``c_link_reset_alone``
    * - Link reset alone with a full transmit queue and a full fabric-side
        receive buffer
      - ``top_reset_full_link_7_8``, ``top_reset_full_link_1_4``,
@@ -653,6 +657,26 @@ must match exactly. The ``top_reset_link_split_*`` cases aim the reset at an
 open head on the far die and fail if the far die holds none at its clean-up.
 Whether the far die's own message is still open depends on flits that it
 sends after the request, so you will see that half on some seeds only.
+
+The model lets a reset or a sync error lose one unbroken run of messages per
+channel and direction, and it bounds that run from both ends with what the
+ports and the wire show. After a link reset, the far die's messages whose
+credit the reset die had returned at least 16 link cycles before the request
+had left its link-side receive buffer, so they sit in the fabric-side buffer
+or were delivered, and none of them may be lost. The ``top_reset_link_held_*``
+cases slow the reset die's consumers so that this buffer holds messages at the
+request. After a fabric reset or a sync error, only the last XING_SLOTS
+messages that the die's transmit ports accepted may be lost on their way out.
+A sync error fixes the end of that run six fabric edges after the missing
+pulse, when the transmit ports have closed, so a message that the restarted
+crossings take must arrive. On the way in, a sync error may lose only
+messages that had reached the far die's wire when it struck.
+
+The wire monitor also holds every credit return to the messages it frees. A
+sequenced flit may bring a channel's returned credits to at most RX_CREDITS
+plus the messages of that channel that ended in flits up to the flit's own
+ack, because a credit returns only once its message has been accepted and has
+left the receive buffer.
 
 To find a split message at any ratio pair and PHY delay, the aim offers
 four-beat messages on every port at every fabric edge, with every consumer
