@@ -481,6 +481,10 @@ Clocks and ratio changes
      - ``top_sync_late_3_4``, ``top_sync_missing_7_8``, ``top_sync_late_1_2``,
        ``top_sync_late_1_4``, ``top_sync_late_8_31``, ``top_sync_missing_1_2``
      - ``c_sync_err``
+   * - Sync pulse late or missing while slow consumers leave messages in the
+       fabric-side receive buffer, each of which must be delivered
+     - ``top_sync_held_7_8``, ``top_sync_held_8_31``
+     - ``c_sync_err``
    * - Sync pulse in the strobe cycle of a ratio change, 3/4 to 7/8, and a
        strobe that the clock generator misses, 3/4 to 2/3
      - ``unit_rseq_xing``
@@ -670,7 +674,15 @@ messages that the die's transmit ports accepted may be lost on their way out.
 A sync error fixes the end of that run six fabric edges after the missing
 pulse, when the transmit ports have closed, so a message that the restarted
 crossings take must arrive. On the way in, a sync error may lose only
-messages that had reached the far die's wire when it struck.
+messages that had reached the far die's wire when it struck, and none that
+the credit returns place in the fabric-side buffer, as for a link reset. The
+``expect_held`` cases fail when that buffer held nothing at the event.
+
+After a link reset, the far die's CNT_LOST_FLITS must equal the flits that
+it had sent and not seen acknowledged by the last word it took before the
+PHY link dropped, because its clean-up discards exactly those. The reset
+die's own lost-flit and lost-message counters must read zero, because the
+reset emptied its buffers.
 
 The wire monitor also holds every credit return to the messages it frees. A
 sequenced flit may bring a channel's returned credits to at most RX_CREDITS

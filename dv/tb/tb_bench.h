@@ -249,6 +249,7 @@ class Bench {
   PortOffer offers[kDies];
   uint64_t held_offers[kDies] = {0, 0};
   const std::vector<std::string> &violations() const { return violations_; }
+  const std::deque<std::pair<uint64_t, int>> &acks_received(int die) const { return acks_in_[die]; }
   void violation(const std::string &what);
 
   // Registers

@@ -174,7 +174,7 @@ bool test_reset(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
   // returned for the far die's messages, each of which has left its link-side receive buffer
   std::map<uint64_t, std::array<size_t, mh::kChannels>> wired;
   std::map<uint64_t, std::array<uint64_t, mh::kChannels>> freed;
-  uint64_t rebases = bench.wire[die]->fresh_rebases;
+  size_t held_at_reset = 0;
   auto note = [&] {
     std::array<size_t, mh::kChannels> &at = wired[bench.link_cycle()];
     std::array<uint64_t, mh::kChannels> &returned = freed[bench.link_cycle()];
@@ -370,7 +370,7 @@ bool test_reset(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
       // its link-side buffer, in order, so those returned well before the reset are in it.
       size_t keep_in = in.delivered_index();
       auto moved = freed.upper_bound(start > kCreditToFabric ? start - kCreditToFabric : 0);
-      if (moved != freed.begin() && bench.wire[die]->fresh_rebases == rebases && in.lost() == 0) {
+      if (moved != freed.begin() && bench.wire[die]->fresh_rebases == 0 && in.lost() == 0) {
         uint64_t returned = std::prev(moved)->second[size_t(ch)];
         if (returned > kRxCredits) {
           keep_in = std::max(keep_in, std::min(in.accepted(), size_t(returned - kRxCredits)));
@@ -379,6 +379,7 @@ bool test_reset(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
       printf("  %s %s: %zu messages delivered, %zu more held on the fabric side are kept\n",
              die_text(far).c_str(), kChannelName[ch], in.delivered_index(),
              keep_in - in.delivered_index());
+      held_at_reset += keep_in - in.delivered_index();
       in.open_loss(event, keep_in, kRxCredits + kXingSlots, false);
     } else if (domain == kFabric) {
       // Only the last XING_SLOTS transfers can still be in the transmit crossing. Leave the
@@ -388,6 +389,12 @@ bool test_reset(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
       out.open_loss(event, std::max(out.delivered_index(), recent), kXingSlots);
       in.open_loss(event, in.delivered_index(), kRxoMessages + kXingSlots, false);
     }
+  }
+
+  // Fail a case meant to hold messages on the fabric side that held none, which checks nothing
+  if (cf.number("expect_held", 0) != 0 && held_at_reset == 0) {
+    bench.fail(die_text(die) + " held no message in its fabric-side receive buffers at the reset");
+    return false;
   }
 
   // Reset, and expect an access while the link domain is in reset to end with PSLVERR.
@@ -457,6 +464,19 @@ bool test_reset(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
   if (!bench.run_until([&] { return !bench.in_reset(die, domain); }, length + 100,
                        "the end of the reset")) {
     return false;
+  }
+
+  // Note the far die's outstanding flits, which its clean-up must discard. The last word it
+  // took arrived while the PHY link was up and the far die was active, so its ack applies.
+  uint64_t outstanding_flits = 0;
+  if (domain == kLink) {
+    const auto &acks = bench.acks_received(far);
+    if (acks.empty()) {
+      bench.fail("no word reached " + die_text(far) + " before the link reset");
+      return false;
+    }
+    int last_sent = (bench.wire[far]->next_seq() + mh::kSeqMod - 1) % mh::kSeqMod;
+    outstanding_flits = uint64_t((last_sent - acks.back().second + mh::kSeqMod) % mh::kSeqMod);
   }
 
   // Keep the far die's messages that had not reached a flit when its link went down
@@ -551,6 +571,16 @@ bool test_reset(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
         !read_counter(bench, far, MH_REG_CNT_LOST_FLITS, "lost flits", lost_flits)) {
       return false;
     }
+    if (!expect_value(bench, far, "CNT_LOST_FLITS (flits outstanding at its clean-up)", lost_flits,
+                      outstanding_flits)) {
+      return false;
+    }
+    if (!expect_zero(bench, die,
+                     {{MH_REG_CNT_LOST_FLITS, "lost flits"},
+                      {MH_REG_CNT_LOST_MSG_MSG, "lost messages"},
+                      {MH_REG_CNT_LOST_MSG_STR, "lost stream messages"}})) {
+      return false;
+    }
     if (lost_msg > 2 || lost_str > 2) {
       bench.fail(die_text(far) + " counted more lost messages than its clean-up can drop");
       return false;
@@ -606,16 +636,34 @@ bool test_sync(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
   if (!bring_up(bench) || !apply_traffic(cf, bench)) return false;
   if (!bench.run_cycles(uint64_t(cf.number("fault_after", 1500)))) return false;
 
+  // Note the far die's messages that the die has freed from its link-side receive buffer. Once
+  // their credits have been on the wire this long they sit in its fabric-side buffer.
+  uint64_t returned[mh::kChannels] = {bench.wire[die]->returned[0], bench.wire[die]->returned[1]};
+  if (!bench.run_cycles(kCreditToFabric)) return false;
+
   // Open the loss windows, then inject at the next boundary. Only the last XING_SLOTS
   // transfers of the die's transmit ports can still be in its transmit crossing.
   size_t moved[2][mh::kChannels];
+  size_t held_at_fault = 0;
   for (int ch = 0; ch < mh::kChannels; ch++) {
     std::string event = die_text(die) + " sync error";
     mh::ChannelModel &out = bench.model[die][ch];
     size_t recent = out.accepted() > kXingSlots ? out.accepted() - kXingSlots : 0;
     out.open_loss(event, std::max(out.delivered_index(), recent), kXingSlots, false);
-    bench.model[far][ch].open_loss(event, bench.model[far][ch].delivered_index(), kXingSlots,
-                                   false);
+    mh::ChannelModel &in = bench.model[far][ch];
+    size_t keep_in = in.delivered_index();
+    if (bench.wire[die]->fresh_rebases == 0 && in.lost() == 0 && returned[ch] > kRxCredits) {
+      keep_in = std::max(keep_in, std::min(in.accepted(), size_t(returned[ch] - kRxCredits)));
+    }
+    printf("  %s %s: %zu messages delivered, %zu more held on the fabric side are kept\n",
+           die_text(far).c_str(), kChannelName[ch], in.delivered_index(),
+           keep_in - in.delivered_index());
+    held_at_fault += keep_in - in.delivered_index();
+    in.open_loss(event, keep_in, kXingSlots, false);
+  }
+  if (cf.number("expect_held", 0) != 0 && held_at_fault == 0) {
+    bench.fail(die_text(die) + " held no message in its fabric-side receive buffers at the fault");
+    return false;
   }
   bench.sync_fault(die, fault);
   if (!bench.run_until([&] { return !bench.sync_fault_pending(die); }, 100, "the sync fault")) {

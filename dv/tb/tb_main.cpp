@@ -1022,7 +1022,7 @@ int main(int argc, char **argv) {
       "delays",        "check_replay_timer", "lead_min",  "lead_max",        "decoy_stall",
       "sync_delay",    "limit_die",     "replay_limit",  "replay_timeout",  "limit_retrains",
       "corrupt_run_a", "corrupt_run_b", "corrupt_both_after", "bringup_corrupt_replays",
-      "min_stall_bodies", "min_credit_stops"};
+      "min_stall_bodies", "min_credit_stops", "expect_held"};
   static const char *kPortFields[] = {"rate", "len", "sparse", "null", "last", "ll_rate", "ready"};
   for (const auto &item : cf.items) {
     // Take a dotted key only as a port setting, so that a misspelt port is not skipped
