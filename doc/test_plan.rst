@@ -671,6 +671,9 @@ or were delivered, and none of them may be lost. The ``top_reset_link_held_*``
 cases slow the reset die's consumers so that this buffer holds messages at the
 request. After a fabric reset or a sync error, only the last XING_SLOTS
 messages that the die's transmit ports accepted may be lost on their way out.
+A fabric reset loses the oldest messages not yet delivered on the way in,
+those in the fabric-side buffer and the receive crossing, so a loss there must
+begin at the first message that the port had not delivered.
 A sync error fixes the end of that run six fabric edges after the missing
 pulse, when the transmit ports have closed, so a message that the restarted
 crossings take must arrive. On the way in, a sync error may lose only

@@ -256,6 +256,10 @@ std::string ChannelModel::skip(LossWindow &window, size_t &next, const Msg &seen
     return wrong + "\n  message " + std::to_string(e.id) + " was accepted before " +
            window.event + " and was not allowed to be lost";
   }
+  if (window.anchored && next != window.keep) {
+    return wrong + "\n  the messages that " + window.event + " may lose begin at message " +
+           std::to_string(entries_[window.keep].id) + ", which was delivered";
+  }
   size_t limit = window.limit_fixed ? window.limit : entries_.size();
   size_t last = std::min(next + window.max_lost, limit);
   for (size_t j = next + 1; j <= last && j < entries_.size(); j++) {
@@ -321,6 +325,7 @@ void ChannelModel::open_loss(const std::string &event, size_t keep, size_t max_l
   loss_.keep = keep;
   loss_.limit = entries_.size();
   loss_.max_lost = max_lost;
+  loss_.anchored = false;
   loss_.event = event;
   loss_.copies.clear();
   wire_loss_ = loss_;
@@ -350,6 +355,13 @@ void ChannelModel::cap_loss_limit(size_t limit) {
   if (wired_ >= wire_loss_.limit) wire_loss_.open = false;
 }
 
+// Require the run of lost messages to begin at the first message not delivered yet, as when an
+// event loses the head of the receiving queue
+void ChannelModel::anchor_loss() {
+  loss_.keep = std::max(loss_.keep, delivered_);
+  loss_.anchored = true;
+}
+
 // Count messages still missing when the traffic has ended as lost, if the window allows it
 std::string ChannelModel::close_loss() {
   size_t missing = entries_.size() - delivered_;
@@ -359,7 +371,7 @@ std::string ChannelModel::close_loss() {
   }
   size_t limit = loss_.limit_fixed ? loss_.limit : entries_.size();
   if (!loss_.open || delivered_ < loss_.keep || entries_.size() > limit ||
-      missing > loss_.max_lost) {
+      missing > loss_.max_lost || (loss_.anchored && delivered_ != loss_.keep)) {
     return std::to_string(missing) + " messages never delivered, from message " +
            std::to_string(entries_[delivered_].id);
   }

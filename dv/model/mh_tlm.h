@@ -87,11 +87,13 @@ class ChannelModel {
   };
 
   // Messages that an event may lose: one contiguous run of at most max_lost
-  // messages, none accepted at or after index limit, none before index keep.
+  // messages, none accepted at or after index limit, none before index keep,
+  // and when anchored none unless the run begins exactly at keep.
   // Until the limit is fixed, messages accepted later may be lost too.
   struct LossWindow {
     bool open = false;
     bool limit_fixed = true;
+    bool anchored = false;
     size_t keep = 0;
     size_t limit = 0;
     size_t max_lost = 0;
@@ -108,6 +110,7 @@ class ChannelModel {
   void open_loss(const std::string &event, size_t keep, size_t max_lost, bool fix_limit = true);
   void fix_loss_limit();
   void cap_loss_limit(size_t limit);
+  void anchor_loss();
   void drop_wire_partial() { wired_partial_dropped_++; }
   std::string close_loss();
   size_t undelivered() const { return entries_.size() - delivered_; }

@@ -412,7 +412,9 @@ bool test_reset(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
   }
 
   // Fix the far-direction limit at the link edge that stops the crossings. A message that
-  // had not reached the far die's wire by then cannot be in the receive crossing.
+  // had not reached the far die's wire by then cannot be in the receive crossing. The reset
+  // loses the fabric-side buffer and the receive crossing, which hold the oldest messages not
+  // yet delivered, so a loss must begin at the first of them.
   if (domain == kFabric) {
     auto stopped = [&] {
       return bench.crossing_stop(die) != 0 && bench.link_cycle() >= bench.crossing_stop(die);
@@ -424,6 +426,7 @@ bool test_reset(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
                               in.wired_index() + (bench.wire[far]->partial_open(ch) ? 1 : 0));
       in.fix_loss_limit();
       in.cap_loss_limit(limit);
+      in.anchor_loss();
       printf("  %s %s: messages from %zu on may not be lost, fixed at link cycle %llu\n",
              die_text(far).c_str(), kChannelName[ch], limit,
              (unsigned long long)bench.link_cycle());
