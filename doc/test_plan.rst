@@ -676,7 +676,8 @@ those in the fabric-side buffer and the receive crossing, so a loss there must
 begin at the first message that the port had not delivered.
 A sync error fixes the end of that run six fabric edges after the missing
 pulse, when the transmit ports have closed, so a message that the restarted
-crossings take must arrive. On the way in, a sync error may lose only
+crossings take must arrive. The crossing is read in order, so the run must
+also end with the last message accepted before the ports closed. On the way in, a sync error may lose only
 messages that had reached the far die's wire when it struck, and none that
 the credit returns place in the fabric-side buffer, as for a link reset. The
 ``expect_held`` cases fail when that buffer held nothing at the event.

@@ -262,7 +262,12 @@ std::string ChannelModel::skip(LossWindow &window, size_t &next, const Msg &seen
   }
   size_t limit = window.limit_fixed ? window.limit : entries_.size();
   size_t last = std::min(next + window.max_lost, limit);
-  for (size_t j = next + 1; j <= last && j < entries_.size(); j++) {
+  bool at_limit = limit <= last && limit < entries_.size() && entries_[limit].msg == seen;
+  if (window.suffix && !at_limit) {
+    return wrong + "\n  and it is not message " + std::to_string(limit) + ", the first after " +
+           "the newest messages that " + window.event + " may lose";
+  }
+  for (size_t j = window.suffix ? limit : next + 1; j <= last && j < entries_.size(); j++) {
     if (entries_[j].msg == seen) {
       *skipped = j - next;
       next = j;
@@ -326,6 +331,7 @@ void ChannelModel::open_loss(const std::string &event, size_t keep, size_t max_l
   loss_.limit = entries_.size();
   loss_.max_lost = max_lost;
   loss_.anchored = false;
+  loss_.suffix = false;
   loss_.event = event;
   loss_.copies.clear();
   wire_loss_ = loss_;
@@ -360,6 +366,12 @@ void ChannelModel::cap_loss_limit(size_t limit) {
 void ChannelModel::anchor_loss() {
   loss_.keep = std::max(loss_.keep, delivered_);
   loss_.anchored = true;
+}
+
+// Require the run of lost messages to end at the last message accepted before the limit, as
+// when an event loses the newest messages in a queue
+void ChannelModel::end_loss_at_limit() {
+  loss_.suffix = true;
 }
 
 // Count messages still missing when the traffic has ended as lost, if the window allows it

@@ -88,12 +88,14 @@ class ChannelModel {
 
   // Messages that an event may lose: one contiguous run of at most max_lost
   // messages, none accepted at or after index limit, none before index keep,
-  // and when anchored none unless the run begins exactly at keep.
+  // when anchored none unless the run begins exactly at keep, and as a suffix
+  // none unless it ends just before limit.
   // Until the limit is fixed, messages accepted later may be lost too.
   struct LossWindow {
     bool open = false;
     bool limit_fixed = true;
     bool anchored = false;
+    bool suffix = false;
     size_t keep = 0;
     size_t limit = 0;
     size_t max_lost = 0;
@@ -111,6 +113,7 @@ class ChannelModel {
   void fix_loss_limit();
   void cap_loss_limit(size_t limit);
   void anchor_loss();
+  void end_loss_at_limit();
   void drop_wire_partial() { wired_partial_dropped_++; }
   std::string close_loss();
   size_t undelivered() const { return entries_.size() - delivered_; }

@@ -681,7 +681,8 @@ bool test_sync(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
   }
 
   // Messages accepted until the transmit ports close may be in the stopped crossing too, but
-  // none that the restarted crossings take
+  // none that the restarted crossings take. The crossing is read in order, so a loss is the
+  // newest messages before the ports closed.
   uint64_t closed = bench.fabric_edges[die] + kSyncCloseEdges;
   if (!bench.run_until([&] { return bench.fabric_edges[die] >= closed; }, 1000,
                        "the transmit ports to close after the sync error")) {
@@ -690,6 +691,7 @@ bool test_sync(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
   int q = bench.fabric[die].q;
   for (int ch = 0; ch < mh::kChannels; ch++) {
     bench.model[die][ch].fix_loss_limit();
+    bench.model[die][ch].end_loss_at_limit();
     printf("  %s %s: messages accepted from %zu on may not be lost, fixed at link cycle %llu\n",
            die_text(die).c_str(), kChannelName[ch], bench.model[die][ch].accepted(),
            (unsigned long long)bench.link_cycle());
