@@ -256,9 +256,18 @@ std::string ChannelModel::skip(LossWindow &window, size_t &next, const Msg &seen
     return wrong + "\n  message " + std::to_string(e.id) + " was accepted before " +
            window.event + " and was not allowed to be lost";
   }
+  if (window.anchored && next != window.keep) {
+    return wrong + "\n  the messages that " + window.event + " may lose begin at message " +
+           std::to_string(entries_[window.keep].id) + ", which was delivered";
+  }
   size_t limit = window.limit_fixed ? window.limit : entries_.size();
   size_t last = std::min(next + window.max_lost, limit);
-  for (size_t j = next + 1; j <= last && j < entries_.size(); j++) {
+  bool at_limit = limit <= last && limit < entries_.size() && entries_[limit].msg == seen;
+  if (window.suffix && !at_limit) {
+    return wrong + "\n  and it is not message " + std::to_string(limit) + ", the first after " +
+           "the newest messages that " + window.event + " may lose";
+  }
+  for (size_t j = window.suffix ? limit : next + 1; j <= last && j < entries_.size(); j++) {
     if (entries_[j].msg == seen) {
       *skipped = j - next;
       next = j;
@@ -321,6 +330,8 @@ void ChannelModel::open_loss(const std::string &event, size_t keep, size_t max_l
   loss_.keep = keep;
   loss_.limit = entries_.size();
   loss_.max_lost = max_lost;
+  loss_.anchored = false;
+  loss_.suffix = false;
   loss_.event = event;
   loss_.copies.clear();
   wire_loss_ = loss_;
@@ -350,6 +361,19 @@ void ChannelModel::cap_loss_limit(size_t limit) {
   if (wired_ >= wire_loss_.limit) wire_loss_.open = false;
 }
 
+// Require the run of lost messages to begin at the first message not delivered yet, as when an
+// event loses the head of the receiving queue
+void ChannelModel::anchor_loss() {
+  loss_.keep = std::max(loss_.keep, delivered_);
+  loss_.anchored = true;
+}
+
+// Require the run of lost messages to end at the last message accepted before the limit, as
+// when an event loses the newest messages in a queue
+void ChannelModel::end_loss_at_limit() {
+  loss_.suffix = true;
+}
+
 // Count messages still missing when the traffic has ended as lost, if the window allows it
 std::string ChannelModel::close_loss() {
   size_t missing = entries_.size() - delivered_;
@@ -359,7 +383,7 @@ std::string ChannelModel::close_loss() {
   }
   size_t limit = loss_.limit_fixed ? loss_.limit : entries_.size();
   if (!loss_.open || delivered_ < loss_.keep || entries_.size() > limit ||
-      missing > loss_.max_lost) {
+      missing > loss_.max_lost || (loss_.anchored && delivered_ != loss_.keep)) {
     return std::to_string(missing) + " messages never delivered, from message " +
            std::to_string(entries_[delivered_].id);
   }
@@ -387,6 +411,7 @@ void WireMonitor::rebase() {
     partial_[ch].clear();
     returned[ch] = 0;
     started[ch] = 0;
+    ended[ch] = 0;
   }
   fresh_rebases++;
 }
@@ -410,7 +435,14 @@ std::string WireMonitor::take_beat(int ch, uint64_t beat, bool end, int scode) {
     if (m.nul && m.len != 0) return "null placeholder longer than one beat";
   }
   part.clear();
+  ended[ch]++;
   return model_[ch]->wire(m);
+}
+
+// Messages that ended in new flits up to the one with this seq, which an ack of it covers
+uint64_t WireMonitor::ended_through(int seq, int ch) const {
+  if (!sent_valid_[seq]) return ended[ch];
+  return ended_at_[seq][ch];
 }
 
 std::string WireMonitor::word(const Flit &f, WireMonitor &reverse, bool strict_nul_seq) {
@@ -495,14 +527,15 @@ std::string WireMonitor::word(const Flit &f, WireMonitor &reverse, bool strict_n
   channel_beats[kChMsg] += f.n0;
   channel_beats[kChStr] += f.n1;
 
-  // Return credits
+  // Return credits only for messages whose end this word's ack shows as accepted
   int cred[kChannels] = {f.cred0, f.cred1};
   for (int ch = 0; ch < kChannels; ch++) {
     returned[ch] += cred[ch];
-    if (returned[ch] > kRxCredits + reverse.started[ch]) {
+    uint64_t freed = reverse.ended_through(f.ack, ch);
+    if (returned[ch] > kRxCredits + freed) {
       return "channel " + std::to_string(ch) + " credits returned (" +
-             std::to_string(returned[ch]) + ") exceed RX_CREDITS plus messages received (" +
-             std::to_string(reverse.started[ch]) + ")";
+             std::to_string(returned[ch]) + ") exceed RX_CREDITS plus the messages that ended " +
+             "in flits up to ack " + std::to_string(f.ack) + " (" + std::to_string(freed) + ")";
     }
   }
 
@@ -522,6 +555,7 @@ std::string WireMonitor::word(const Flit &f, WireMonitor &reverse, bool strict_n
              " returned)";
     }
   }
+  for (int ch = 0; ch < kChannels; ch++) ended_at_[f.seq][ch] = ended[ch];
   return "";
 }
 

@@ -87,11 +87,15 @@ class ChannelModel {
   };
 
   // Messages that an event may lose: one contiguous run of at most max_lost
-  // messages, none accepted at or after index limit, none before index keep.
+  // messages, none accepted at or after index limit, none before index keep,
+  // when anchored none unless the run begins exactly at keep, and as a suffix
+  // none unless it ends just before limit.
   // Until the limit is fixed, messages accepted later may be lost too.
   struct LossWindow {
     bool open = false;
     bool limit_fixed = true;
+    bool anchored = false;
+    bool suffix = false;
     size_t keep = 0;
     size_t limit = 0;
     size_t max_lost = 0;
@@ -108,6 +112,8 @@ class ChannelModel {
   void open_loss(const std::string &event, size_t keep, size_t max_lost, bool fix_limit = true);
   void fix_loss_limit();
   void cap_loss_limit(size_t limit);
+  void anchor_loss();
+  void end_loss_at_limit();
   void drop_wire_partial() { wired_partial_dropped_++; }
   std::string close_loss();
   size_t undelivered() const { return entries_.size() - delivered_; }
@@ -145,6 +151,7 @@ class WireMonitor {
   bool partial_open(int ch) const { return !partial_[ch].empty(); }
   int next_seq() const { return next_seq_; }
   int ack_seen() const { return ack_seen_; }
+  uint64_t ended_through(int seq, int ch) const;
 
   // Link resets that the test has issued allow a fresh INIT after activity
   int fresh_allowed = 0;
@@ -170,6 +177,7 @@ class WireMonitor {
   uint64_t channel_beats[kChannels] = {0, 0};
   uint64_t returned[kChannels] = {0, 0};
   uint64_t started[kChannels] = {0, 0};
+  uint64_t ended[kChannels] = {0, 0};
 
  private:
   std::string take_beat(int ch, uint64_t beat, bool end, int scode);
@@ -183,6 +191,7 @@ class WireMonitor {
   int ack_seen_ = kSeqMod - 1;
   std::array<Flit, kSeqMod> sent_{};
   std::array<bool, kSeqMod> sent_valid_{};
+  std::array<std::array<uint64_t, kChannels>, kSeqMod> ended_at_{};
   std::vector<uint64_t> partial_[kChannels];
 };
 
