@@ -146,14 +146,14 @@ list.
 `make synth` maps the whole block to ASAP7, with the replay buffer on two
 fakeram7_64x256 macros, and times the netlist at both corners before
 placement, so without wire delay and with ideal clocks. The figures below come
-from the RTL of revision 8507030, which the later commits leave unchanged.
+from the RTL of revision c4ba3fa.
 
 | Figure (`make synth`) | Value |
 |---|---|
-| Cells / flip-flops / macros | 204,863 / 32,672 / 2 fakeram7_64x256 |
-| Worst setup slack, WC / BC | +384.2 ps / +505.5 ps |
-| Worst hold slack, WC / BC | +47.9 ps / -1.9 ps (total -668.4 ps) |
-| Worst register-to-register setup slack at WC, link / fabric / link to fabric / fabric to link | +1,542.1 / +2,334.3 / +2,265.0 / +2,308.2 ps |
+| Cells / flip-flops / macros | 205,607 / 32,673 / 2 fakeram7_64x256 |
+| Worst setup slack, WC / BC | +400.8 ps / +518.9 ps |
+| Worst hold slack, WC / BC | +47.9 ps / -1.9 ps (total -641.9 ps) |
+| Worst register-to-register setup slack at WC, link / fabric / link to fabric / fabric to link | +1,648.6 / +2,310.1 / +2,254.1 / +2,286.2 ps |
 | Worst setup slack at WC, APB to link / link to APB (bounded to one link period) | +2,956.0 / +2,946.3 ps |
 
 The worst setup path runs from `i_lnk_sync` to `o_ratio_load`, a
@@ -169,8 +169,10 @@ samples the request or response fields.
 
 `make synth-units` synthesizes each unit alone with the same script,
 configuration and constraints, and a unit with parameters takes the values
-that the block gives it. The table comes from the same RTL as the figures
-above.
+that the block gives it. The rows of mh_rseq, mh_probe and mh_retry come from
+the RTL of revision c4ba3fa, and the others from revision 8507030, whose RTL
+of those units differs from c4ba3fa only in comments, assertions and named
+widths.
 
 | Unit (`make synth-units`) | In the block | Cells | Flip-flops |
 |---|---|---|---|
@@ -184,8 +186,8 @@ above.
 | mh_retry | 1 | 10,378 | 585 |
 | mh_crc32 | 2 in mh_retry | 3,494 | 0 |
 | mh_regs | 1 | 6,555 | 752 |
-| mh_probe | 1 | 1,491 | 160 |
-| mh_rseq | 1 | 921 | 122 |
+| mh_probe | 1 | 1,492 | 161 |
+| mh_rseq | 1 | 1,041 | 122 |
 | mh_lctl | 1 | 751 | 556 |
 | mh_rstc | 1 | 276 | 18 |
 
