@@ -408,16 +408,20 @@ output while its domain is in reset, with the timing set out in Resets.
 Fabric ports
 ------------
 
-Both fabric ports use the same valid and ready handshake. A transfer takes
-place at a fabric edge at which valid and ready are both high. A transmit
-ready comes from a register and never depends on the valid input, and the
-adapter takes nothing from a transmit port outside a transfer, so a source
-may lower valid or change its data before ready. On receive, valid and the
-data, length, TKEEP and TLAST outputs come from registers. Once valid is high
-it stays high, with every other output of the port stable, until the
-transfer. Note that the ready and valid outputs of both ports are also gated
-by ``i_fab_rst_n``, to close the ports in the first cycle of a fabric reset,
-so there is a combinational path from that input to them.
+Both fabric ports use the same valid and ready handshake, and the rules
+below hold for the message port and the AXI4-Stream port alike. A transfer
+takes place at a fabric edge at which valid and ready are both high.
+``o_msg_tx_ready`` and ``o_axis_tx_tready`` come from registers and never
+depend on the valid or ready input of either port, so a transmit ready does
+not wait for valid. The adapter takes nothing from a transmit port outside a
+transfer, so a source may lower valid or change its data before ready. On
+receive, ``o_msg_rx_valid`` and ``o_axis_rx_tvalid`` come from registers and
+never depend on the valid or ready input of either port, and neither do the
+data, length, TKEEP and TLAST outputs. Once valid is high it stays high, with
+every other output of the port stable, until the transfer. Note that the
+ready and valid outputs of both ports are also gated by ``i_fab_rst_n``, to
+close the ports in the first cycle of a fabric reset, so there is a
+combinational path from that input to them.
 
 Message port
 ~~~~~~~~~~~~
@@ -749,11 +753,24 @@ cycle after its trigger with one NUL, then sends one flit per link cycle and
 skips flits that are acknowledged meanwhile. A new trigger during a replay
 restarts it. A lost NAK is recovered by the timeout.
 
-A NAK or a bring-up replay request whose start is the next new sequence
-number finds no flit to resend, so it starts no replay and holds back no new
-flit. CNT_REPLAY does not count it, and it does not count towards
-REPLAY_LIMIT. CNT_NAK_RCVD still counts such a NAK, which follows a corrupted
-word while the sender was idle.
+A side checks a received word in the link cycle after the edge that samples
+it from ``i_phy_rx_data``. It acts on the nak bit of a good NUL or sequenced
+flit, and CNT_NAK_RCVD counts that NAK, when the side is active in that cycle
+and the ack of the word is valid. A NAK checked after the side has left the
+active state is ignored and not counted, and so is a NAK checked in the first
+active cycle of a bring-up without a fresh side, where the bring-up replay
+request takes the place of the word's ack and nak. The word that a side
+registers for ``o_phy_tx_data`` at the end of a link cycle shows its state in
+that cycle: an INIT in INIT and CLEANED, a NUL or sequenced flit while active,
+and no word in the other states.
+
+A NAK that is acted on finds flits to resend when a new flit past its ack has
+been on ``o_phy_tx_data`` in the cycle in which the NAK is checked or before.
+Every such NAK starts a replay. A NAK or a bring-up replay request whose start
+is the next new sequence number finds no flit to resend, so it starts no
+replay and holds back no new flit. CNT_REPLAY does not count it, and it does
+not count towards REPLAY_LIMIT. CNT_NAK_RCVD still counts such a NAK, which
+follows a corrupted word while the sender was idle.
 
 The timer runs only while flits are outstanding and the link is active, and a
 REPLAY_TIMEOUT of 0 is taken as 256. With a REPLAY_LIMIT of L, the (L+1)-th NAK
@@ -766,6 +783,17 @@ the leading NUL of that replay goes out. The replay of the following bring-up
 resends the flits, unless the bring-up is fresh and discards them. CNT_REPLAY
 counts the replay that reached the limit, and CNT_REPLAYED_FLIT counts none of
 its words. The bring-up replay is counted in both like any other replay.
+
+A side that starts a limit replay in link cycle c is still active in cycle
+c + 1 and leaves the active state at the end of it, when ``o_phy_link_en``
+falls. A NAK checked in cycle c + 1 that finds flits to resend starts a second
+replay, which puts no word on the wire. A timeout cannot start it, because the
+timer is held at zero from the first trigger.
+In that case CNT_NAK_RCVD counts the NAK, CNT_REPLAY counts both replays,
+CNT_TIMEOUT counts the first one if the timeout started it, and
+CNT_REPLAYED_FLIT counts no word of either. CNT_REPLAY_LIMIT and CNT_RETRAIN
+count one, and ERR_STATUS.REPLAY_LIMIT is set once, because both requests
+lead to the same retrain.
 
 A NAK episode starts with a bad CRC or a gap while the link is active. It ends
 on a good NUL or sequenced flit whose seq equals exp, at a clean-up, or when the
@@ -1691,7 +1719,8 @@ reset value in the C header ``sw/mh_d2d_regs.h``.
      - CNT_NAK_RCVD
      - RW
      - 0
-     - NAKs received
+     - NAKs received and acted on, with or without flits to resend (see
+       Replay)
    * - 0x10C
      - CNT_REPLAY
      - [31:0]
@@ -1769,7 +1798,7 @@ reset value in the C header ``sw/mh_d2d_regs.h``.
      - RW
      - 0
      - Replays that exceeded REPLAY_LIMIT and requested a retrain, counting
-       requests in consecutive link cycles once
+       requests in consecutive link cycles once (see Replay)
 
 ``o_irq`` is high one link cycle after any bit is set in both IRQ_STATUS and
 IRQ_ENABLE.

@@ -4,6 +4,7 @@
 
 #include <algorithm>
 #include <cstdio>
+#include <cstring>
 
 namespace tb {
 
@@ -309,6 +310,7 @@ void Bench::post_link() {
 
   // Take the words registered at this edge onto the wire
   for (int d = 0; d < kDies; d++) phy_capture(d);
+  for (int d = 0; d < kDies; d++) classify_naks(d);
 
   // Deliver words due now, and follow what each die accepts at the edge that samples them
   for (int d = 0; d < kDies; d++) {
@@ -349,9 +351,8 @@ void Bench::post_link() {
       }
       if (valid && w.corrupt) crc_bad_received[d]++;
       if (valid && !w.corrupt && w.nak) {
-        // A NAK that finds flits past its ack outstanding on arrival has a replay to start
         mh::Flit g = mh::flit_decode(w.bytes);
-        if ((g.ack + 1) % mh::kSeqMod != wire[d]->next_seq()) nak_with_outstanding[d]++;
+        pending_naks_[d].push_back(PendingNak{link_edge_, g.ack, -1});
         nak_received[d]++;
         nak_cycle[d] = link_edge_;
         nak_since_run_[d]++;
@@ -493,60 +494,85 @@ void Bench::check_apb_outputs(int d) {
   }
 }
 
-// Expect the message port's transmit ready and receive valid to come from registers, so that
-// neither follows the valid or ready facing it. Each is evaluated with the facing input low and
-// high just before the edge, and the inputs are then restored. A two-state simulation sees a
-// dependence only where it changes the output in the state at hand.
+// Expect the ready and valid outputs of both fabric ports, and the receive data, to come from
+// registers, so that none of them follows a valid or ready input of either port. Each input is
+// flipped alone just before the edge, every output is compared with the value at the driven
+// inputs, and the inputs are then restored. A two-state simulation sees a dependence only where
+// it changes the output in the state at hand.
+namespace {
+
+struct PortOutputs {
+  bool msg_ready, msg_valid, axis_ready, axis_valid;
+  uint32_t receive[2][8];
+  uint32_t receive_side;
+};
+
+PortOutputs port_outputs(const Vmh_d2d &t) {
+  PortOutputs o;
+  o.msg_ready = t.o_msg_tx_ready;
+  o.msg_valid = t.o_msg_rx_valid;
+  o.axis_ready = t.o_axis_tx_tready;
+  o.axis_valid = t.o_axis_rx_tvalid;
+  for (int k = 0; k < 8; k++) {
+    o.receive[0][k] = t.o_msg_rx_data[k];
+    o.receive[1][k] = t.o_axis_rx_tdata[k];
+  }
+  o.receive_side = uint32_t(t.o_msg_rx_len) | uint32_t(t.o_axis_rx_tkeep) << 2 |
+                   uint32_t(t.o_axis_rx_tlast) << 6;
+  return o;
+}
+
+}  // namespace
+
 void Bench::check_port_registers(int d) {
   Vmh_d2d &t = *dut_[d];
-  const uint8_t tx_valid = t.i_msg_tx_valid;
-  const uint8_t rx_ready = t.i_msg_rx_ready;
-  const uint8_t stream_valid = t.i_axis_tx_tvalid;
-  const uint8_t stream_ready = t.i_axis_rx_tready;
-  bool ready[2], valid[2], stream_ready_out[2], stream_valid_out[2];
+  CData *inputs[] = {&t.i_msg_tx_valid, &t.i_axis_tx_tvalid, &t.i_msg_rx_ready,
+                     &t.i_axis_rx_tready};
+  const char *input_names[] = {"i_msg_tx_valid", "i_axis_tx_tvalid", "i_msg_rx_ready",
+                               "i_axis_rx_tready"};
 
-  // Evaluate with each facing input low, then high
-  for (int level = 0; level < 2; level++) {
-    t.i_msg_tx_valid = uint8_t(level);
-    t.i_axis_tx_tvalid = uint8_t(level);
-    t.i_msg_rx_ready = rx_ready;
-    t.i_axis_rx_tready = stream_ready;
+  // Take the outputs at the driven inputs
+  t.eval();
+  const PortOutputs base = port_outputs(t);
+  port_probes[d]++;
+  if (base.msg_ready) port_probes_ready[d]++;
+  if (base.msg_valid) port_probes_valid[d]++;
+  if (base.axis_ready) port_probes_tready[d]++;
+  if (base.axis_valid) port_probes_tvalid[d]++;
+
+  // Flip each input alone and compare
+  std::string changed;
+  int culprit = -1;
+  for (int i = 0; i < 4 && culprit < 0; i++) {
+    const CData driven = *inputs[i];
+    *inputs[i] = CData(!driven);
     t.eval();
-    ready[level] = t.o_msg_tx_ready;
-    stream_ready_out[level] = t.o_axis_tx_tready;
-    t.i_msg_tx_valid = tx_valid;
-    t.i_axis_tx_tvalid = stream_valid;
-    t.i_msg_rx_ready = uint8_t(level);
-    t.i_axis_rx_tready = uint8_t(level);
-    t.eval();
-    valid[level] = t.o_msg_rx_valid;
-    stream_valid_out[level] = t.o_axis_rx_tvalid;
+    const PortOutputs flipped = port_outputs(t);
+    *inputs[i] = driven;
+    if (flipped.msg_ready != base.msg_ready) changed = "o_msg_tx_ready";
+    else if (flipped.axis_ready != base.axis_ready) changed = "o_axis_tx_tready";
+    else if (flipped.msg_valid != base.msg_valid) changed = "o_msg_rx_valid";
+    else if (flipped.axis_valid != base.axis_valid) changed = "o_axis_rx_tvalid";
+    else if (memcmp(flipped.receive, base.receive, sizeof base.receive) != 0 ||
+             flipped.receive_side != base.receive_side) {
+      changed = "the receive data, length, TKEEP or TLAST";
+    }
+    if (!changed.empty()) culprit = i;
   }
 
   // Restore the driven inputs
-  t.i_msg_tx_valid = tx_valid;
-  t.i_axis_tx_tvalid = stream_valid;
-  t.i_msg_rx_ready = rx_ready;
-  t.i_axis_rx_tready = stream_ready;
   t.eval();
-
-  port_probes[d]++;
-  if (ready[0]) port_probes_ready[d]++;
-  if (valid[0]) port_probes_valid[d]++;
-  if (stream_ready_out[0] != stream_ready_out[1]) stream_ready_follows[d]++;
-  if (stream_valid_out[0] != stream_valid_out[1]) stream_valid_follows[d]++;
-  std::string where = std::string("die ") + kDieName[d] + " at the fabric edge at t=" + now_.str();
-  if (ready[0] != ready[1]) {
-    fail(where + ": o_msg_tx_ready is " + std::to_string(ready[0]) + " with i_msg_tx_valid low and " +
-         std::to_string(ready[1]) + " with it high");
-  } else if (valid[0] != valid[1]) {
-    fail(where + ": o_msg_rx_valid is " + std::to_string(valid[0]) + " with i_msg_rx_ready low and " +
-         std::to_string(valid[1]) + " with it high");
+  if (culprit >= 0) {
+    fail(std::string("die ") + kDieName[d] + " at the fabric edge at t=" + now_.str() + ": " +
+         changed + " changes when " + input_names[culprit] + " changes from " +
+         std::to_string(int(*inputs[culprit])));
   }
 }
 
 void Bench::phy_capture(int d) {
   Vmh_d2d &t = *dut_[d];
+  own_word_[d] = kNoWord;
+  own_bringup_replay_[d] = false;
 
   // Skip words only in the power-on reset, whose outputs are unknown. A later
   // request is latched, so the link logic keeps sending until its internal reset.
@@ -581,6 +607,11 @@ void Bench::phy_capture(int d) {
   }
   received[d]->own_word(f);
   bool new_flit = wire[d]->new_flits > new_before;
+
+  // Note the state that the word shows, and the bring-up replay request of a first NUL
+  own_word_[d] = f.init() ? kInitWord : kActiveWord;
+  own_bringup_replay_[d] = !f.init() && last_word_init_[d] && !wire[d]->fresh_bring_up &&
+                           !wire[1 - d]->fresh_bring_up;
 
   // Keep sequenced flits and NULs for tests that follow the packer, a NUL as a replay when it
   // does not carry the next new seq
@@ -633,6 +664,34 @@ void Bench::phy_capture(int d) {
   follow_recoveries(d, f, w.corrupt, fresh);
   if (w.corrupt && !f.init()) w.recovery = recoveries.size() - 1;
   phy_[1 - d].push_back(w);
+}
+
+// Follow each good NAK word delivered to the die to the cycle that checks it, one link cycle after
+// the edge that samples it. The next new seq of that cycle shows once the die's word of the
+// following edge is on the wire, and the die's state in that cycle once the word after it is.
+void Bench::classify_naks(int d) {
+  while (!pending_naks_[d].empty()) {
+    PendingNak &nak = pending_naks_[d].front();
+    if (link_edge_ == nak.delivered + 1) nak.next_seq = wire[d]->next_seq();
+    if (link_edge_ < nak.delivered + 2) return;
+
+    // Count the NAK when the die is active in the check cycle and no bring-up replay request
+    // takes its place
+    bool acted = own_word_[d] == kActiveWord && !own_bringup_replay_[d];
+    if (acted) {
+      nak_acted[d]++;
+      if (nak.next_seq >= 0 && (nak.ack + 1) % mh::kSeqMod != nak.next_seq) {
+        nak_with_outstanding[d]++;
+        if (!dut_[d]->o_phy_link_en) nak_replays_unsent[d]++;
+      }
+    } else {
+      printf("  die %s ignores a NAK delivered at link cycle %llu, %s\n", kDieName[d],
+             (unsigned long long)nak.delivered,
+             own_word_[d] == kActiveWord ? "which meets its bring-up replay request"
+                                         : "because it is not active");
+    }
+    pending_naks_[d].pop_front();
+  }
 }
 
 // Expect the sequenced word after a NUL to carry the NUL's seq, which names the next sequenced

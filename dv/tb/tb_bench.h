@@ -271,7 +271,9 @@ class Bench {
   uint64_t words_corrupted[kDies] = {0, 0};
   uint64_t crc_bad_received[kDies] = {0, 0};
   uint64_t nak_received[kDies] = {0, 0};
+  uint64_t nak_acted[kDies] = {0, 0};
   uint64_t nak_with_outstanding[kDies] = {0, 0};
+  uint64_t nak_replays_unsent[kDies] = {0, 0};
   uint64_t inits_corrupted[kDies] = {0, 0};
   uint64_t wraps_corrupted[kDies] = {0, 0};
   uint64_t injected_received[kDies] = {0, 0};
@@ -291,8 +293,8 @@ class Bench {
   uint64_t port_probes[kDies] = {0, 0};
   uint64_t port_probes_ready[kDies] = {0, 0};
   uint64_t port_probes_valid[kDies] = {0, 0};
-  uint64_t stream_ready_follows[kDies] = {0, 0};
-  uint64_t stream_valid_follows[kDies] = {0, 0};
+  uint64_t port_probes_tready[kDies] = {0, 0};
+  uint64_t port_probes_tvalid[kDies] = {0, 0};
   bool strict_nul_seq = true;
   uint64_t last_progress = 0;
 
@@ -306,6 +308,12 @@ class Bench {
     size_t recovery = SIZE_MAX;
     uint8_t bytes[mh::kFlitBytes];
   };
+  struct PendingNak {
+    uint64_t delivered;
+    int ack;
+    int next_seq;
+  };
+  enum OwnWord { kNoWord, kInitWord, kActiveWord };
   struct ApbRequest {
     bool write;
     uint32_t addr;
@@ -344,6 +352,7 @@ class Bench {
   void follow_recoveries(int die, const mh::Flit &f, bool corrupt, bool fresh);
   void check_replay_timer(int die);
   void check_nul_seq(int die, const mh::Flit &f);
+  void classify_naks(int die);
   double uniform() { return std::uniform_real_distribution<double>(0.0, 1.0)(rng); }
 
   BenchConfig cfg_;
@@ -365,6 +374,9 @@ class Bench {
   bool link_en_pre_[kDies] = {false, false};
   bool link_en_steady_[kDies] = {false, false};
   bool last_word_init_[kDies] = {true, true};
+  OwnWord own_word_[kDies] = {kNoWord, kNoWord};
+  bool own_bringup_replay_[kDies] = {false, false};
+  std::deque<PendingNak> pending_naks_[kDies];
   uint64_t last_aimed_ = 0;
   int last_nak_ack_[kDies] = {-1, -1};
   uint64_t nak_since_run_[kDies] = {0, 0};

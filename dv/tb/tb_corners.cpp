@@ -698,23 +698,24 @@ bool test_counters(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
         !read_reg(bench, d, MH_REG_ERR_STATUS, errors)) {
       return false;
     }
-    printf("  %s wire: %llu bad words received, %llu NAK words sent, %llu NAK words received, "
-           "%llu replays, %llu replayed flits\n",
+    printf("  %s wire: %llu bad words received, %llu NAK words sent, %llu NAK words received "
+           "and %llu acted on, %llu replays, %llu replayed flits\n",
            die_text(d).c_str(), (unsigned long long)bench.crc_bad_received[d],
            (unsigned long long)sent.naks, (unsigned long long)bench.nak_received[d],
+           (unsigned long long)bench.nak_acted[d],
            (unsigned long long)sent.replays, (unsigned long long)sent.replayed_flits);
 
     // Compare each counter with the wire
     if (!expect_value(bench, d, "CRC error counter", crc, bench.crc_bad_received[d]) ||
         !expect_value(bench, d, "NAK-sent counter", nak_sent, sent.naks) ||
-        !expect_value(bench, d, "NAK-received counter", nak_rcvd, bench.nak_received[d]) ||
+        !expect_value(bench, d, "NAK-received counter", nak_rcvd, bench.nak_acted[d]) ||
         !expect_value(bench, d, "replay counter", replay, sent.replays) ||
         !expect_value(bench, d, "replayed-flit counter", replayed, sent.replayed_flits) ||
         !expect_value(bench, d, "null-drop counter", nulls,
                       bench.model[d][mh::kChStr].nulls_dropped())) {
       return false;
     }
-    if (!timeouts_in_bounds(bench, d, replay, nak_rcvd, timeout)) return false;
+    if (!timeouts_exact(bench, d, replay, timeout)) return false;
     if (bench.crc_bad_received[d] != bench.words_corrupted[from]) {
       bench.fail(std::to_string(bench.words_corrupted[from] - bench.crc_bad_received[d]) +
                  " corrupted words never reached " + die_text(d));

@@ -1209,13 +1209,13 @@ int main(int argc, char **argv) {
     printf("  die %s NULs followed by a flit of their seq %llu, by a later one after an ack %llu\n",
            kDieName[d], (unsigned long long)bench.nuls_followed[d],
            (unsigned long long)bench.nuls_skipped[d]);
-    printf("  die %s message port probed at %llu fabric edges, ready at %llu, receive valid at "
-           "%llu, stream TREADY followed TVALID at %llu and TVALID followed TREADY at %llu\n",
+    printf("  die %s fabric ports probed at %llu fabric edges, message ready at %llu and receive "
+           "valid at %llu, stream TREADY at %llu and TVALID at %llu\n",
            kDieName[d], (unsigned long long)bench.port_probes[d],
            (unsigned long long)bench.port_probes_ready[d],
            (unsigned long long)bench.port_probes_valid[d],
-           (unsigned long long)bench.stream_ready_follows[d],
-           (unsigned long long)bench.stream_valid_follows[d]);
+           (unsigned long long)bench.port_probes_tready[d],
+           (unsigned long long)bench.port_probes_tvalid[d]);
   }
   char head[200];
   snprintf(head, sizeof head, "%s seed=%llu ratio=%d/%d:%d/%d D=%d link_cycles=%llu messages=%llu",

@@ -125,31 +125,20 @@ bool apply_ratio(Bench &bench, int die, int p, int q) {
   return write_reg(bench, die, MH_REG_RATIO_APPLY, MH_RATIO_APPLY_MASK);
 }
 
-// Bound CNT_TIMEOUT from both sides by the replays and NAKs counted. Every replay has a NAK or a
-// timeout behind it, and a NAK that meets the timeout counts as the NAK's. A NAK that found
-// flits outstanding when it arrived starts a replay, while one that found none may start
-// nothing, so with no such NAK the count is exact.
-bool timeouts_in_bounds(Bench &bench, int die, uint32_t replays, uint32_t nak_rcvd,
-                        uint32_t timeouts) {
-  uint64_t sure = bench.nak_with_outstanding[die];
-  uint64_t low = replays > nak_rcvd ? replays - nak_rcvd : 0;
-  uint64_t high = replays > sure ? replays - sure : 0;
-  printf("  %s CNT_TIMEOUT %u, expected %llu to %llu from %u replays, %u NAKs received and "
-         "%llu NAKs with flits outstanding\n",
-         die_name(die).c_str(), timeouts, (unsigned long long)low, (unsigned long long)high, replays,
-         nak_rcvd, (unsigned long long)sure);
-  if (sure > replays) {
-    bench.fail(die_name(die) + " received " + std::to_string(sure) +
+// Expect the timeout to have started every replay that no NAK started. A NAK that the die acted
+// on starts a replay exactly when it found a new flit past its ack on the wire by the cycle that
+// checked it, and a NAK that meets the timeout counts as the NAK's.
+bool timeouts_exact(Bench &bench, int die, uint32_t replays, uint32_t timeouts) {
+  uint64_t by_nak = bench.nak_with_outstanding[die];
+  printf("  %s CNT_TIMEOUT %u, %u replays of which %llu started by NAKs with flits outstanding\n",
+         die_name(die).c_str(), timeouts, replays, (unsigned long long)by_nak);
+  if (by_nak > replays) {
+    bench.fail(die_name(die) + " acted on " + std::to_string(by_nak) +
                " NAKs with flits outstanding but counted only " + std::to_string(replays) +
                " replays");
     return false;
   }
-  if (timeouts < low || timeouts > high) {
-    bench.fail(die_name(die) + " CNT_TIMEOUT is " + std::to_string(timeouts) + ", expected " +
-               std::to_string(low) + " to " + std::to_string(high));
-    return false;
-  }
-  return true;
+  return expect_field(bench, die, "CNT_TIMEOUT", timeouts, uint32_t(replays - by_nak));
 }
 
 bool check_counters(Bench &bench, bool error_free) {
@@ -173,7 +162,7 @@ bool check_counters(Bench &bench, bool error_free) {
     }
 
     // Compare the error and NAK counters with the wire when words were corrupted. A link reset
-    // of the die clears its counters, and a NAK reaching a die that is not active is ignored.
+    // of the die clears its counters.
     if (!error_free) {
       if (bench.wire[d]->fresh_allowed != 0) continue;
       bool steady = true;
@@ -192,20 +181,22 @@ bool check_counters(Bench &bench, bool error_free) {
         return false;
       }
       printf("  %s CRC errors %u (wire %llu), NAKs sent %u (wire %llu), NAKs received %u "
-             "(wire %llu), replays %u (wire %llu), replayed flits %u (wire %llu), timeouts %u\n",
+             "(wire %llu, acted on %llu), replays %u (wire %llu), replayed flits %u (wire %llu), "
+             "timeouts %u\n",
              die_name(d).c_str(), crc, (unsigned long long)bench.crc_bad_received[d], nak_sent,
              (unsigned long long)bench.wire[d]->naks, nak_rcvd,
-             (unsigned long long)bench.nak_received[d], replays,
+             (unsigned long long)bench.nak_received[d], (unsigned long long)bench.nak_acted[d],
+             replays,
              (unsigned long long)bench.wire[d]->replays, replayed,
              (unsigned long long)bench.wire[d]->replayed_flits, timeouts);
       if (!expect_field(bench, d, "CNT_CRC_ERR", crc, uint32_t(bench.crc_bad_received[d])) ||
           !expect_field(bench, d, "CNT_NAK_SENT", nak_sent, uint32_t(bench.wire[d]->naks)) ||
+          !expect_field(bench, d, "CNT_NAK_RCVD", nak_rcvd, uint32_t(bench.nak_acted[d])) ||
           !expect_field(bench, d, "ERR_STATUS.CRC", (errors & MH_ERR_CRC_MASK) != 0, crc != 0)) {
         return false;
       }
       if (steady &&
-          (!expect_field(bench, d, "CNT_NAK_RCVD", nak_rcvd, uint32_t(bench.nak_received[d])) ||
-           !expect_field(bench, d, "CNT_REPLAY", replays, uint32_t(bench.wire[d]->replays)) ||
+          (!expect_field(bench, d, "CNT_REPLAY", replays, uint32_t(bench.wire[d]->replays)) ||
            !expect_field(bench, d, "CNT_REPLAYED_FLIT", replayed,
                          uint32_t(bench.wire[d]->replayed_flits)))) {
         return false;
@@ -217,7 +208,7 @@ bool check_counters(Bench &bench, bool error_free) {
 
       // Expect the timeout to have started every replay that no NAK started, while no bring-up
       // can start one
-      if (steady && !timeouts_in_bounds(bench, d, replays, nak_rcvd, timeouts)) return false;
+      if (steady && !timeouts_exact(bench, d, replays, timeouts)) return false;
       continue;
     }
 

@@ -551,7 +551,7 @@ bool test_replay_limit(const CaseFile &cf, const BenchConfig &cfg, Bench &bench)
     if (!expect_count(bench, d, "LINK_STATE", link_state(status), MH_LINK_ACTIVE) ||
         !expect_count(bench, d, "CNT_CRC_ERR", crc, bench.crc_bad_received[d]) ||
         !expect_count(bench, d, "CNT_NAK_SENT", nak_sent, w.naks) ||
-        !expect_count(bench, d, "CNT_NAK_RCVD", nak_rcvd, bench.nak_received[d]) ||
+        !expect_count(bench, d, "CNT_NAK_RCVD", nak_rcvd, bench.nak_acted[d]) ||
         !expect_count(bench, d, "CNT_REPLAYED_FLIT", replayed, w.replayed_flits) ||
         !expect_count(bench, d, "CNT_RETRAIN", retrain_count, retrains) ||
         !expect_count(bench, d, "link-enable drops", bench.link_en_falls[d], retrains) ||
@@ -569,9 +569,10 @@ bool test_replay_limit(const CaseFile &cf, const BenchConfig &cfg, Bench &bench)
       return false;
     }
 
-    // Count each limit replay, which sent only its NUL. A bring-up request with nothing to
-    // resend starts no replay and is not counted.
-    uint64_t expected = w.replays + (own ? retrains : 0);
+    // Count each limit replay, which sent only its NUL, and each NAK replay started in the last
+    // active cycle, which sent nothing. A bring-up request with nothing to resend starts no
+    // replay and is not counted.
+    uint64_t expected = w.replays + (own ? retrains : 0) + bench.nak_replays_unsent[d];
     if (!expect_count(bench, d, "CNT_REPLAY", replay, expected)) return false;
 
     // Every replay of the limited die is a bring-up, NAK or timeout replay
@@ -581,9 +582,9 @@ bool test_replay_limit(const CaseFile &cf, const BenchConfig &cfg, Bench &bench)
                    "cannot be told from the wire");
         return false;
       }
-      uint64_t others = retrains + bench.nak_received[d];
+      uint64_t others = retrains + bench.nak_with_outstanding[d];
       if (others > expected) {
-        bench.fail(die_text(d) + " received more NAKs than it replayed");
+        bench.fail(die_text(d) + " acted on more NAKs with flits outstanding than it replayed");
         return false;
       }
       if (!expect_count(bench, d, "CNT_TIMEOUT", timeouts, expected - others)) return false;
@@ -617,13 +618,19 @@ bool test_limit_adjacent(const CaseFile &cf, const BenchConfig &cfg, Bench &benc
            read_reg(bench, 0, MH_REG_CNT_RETRAIN, c.retrains);
   };
 
-  // Send one message from die A, corrupt its flit, and wait for the retrain and the delivery
+  // Send one message from die A, corrupt its flit, and wait for the retrain and the delivery.
+  // Every retrain comes from a limit replay that sends only its NUL, and a NAK replay started in
+  // the cycle after it sends nothing.
+  uint64_t unsent = 0;
   auto episode = [&](uint32_t timeout, Counts &delta, uint64_t &round_trip, uint64_t &drops,
                      uint64_t &nak_words) {
     Counts before, after;
     if (!write_reg(bench, 0, MH_REG_REPLAY_TIMEOUT, timeout) || !read_counts(before)) return false;
     uint64_t falls = bench.link_en_falls[0];
     uint64_t naks = bench.nak_received[0];
+    uint64_t acted = bench.nak_acted[0];
+    uint64_t unsent_before = bench.nak_replays_unsent[0];
+    uint64_t wire_replays = bench.wire[0]->replays;
     bench.aim_at_new_flit(0);
     port.cfg.limit = port.count + 1;
     port.cfg.enabled = true;
@@ -638,11 +645,30 @@ bool test_limit_adjacent(const CaseFile &cf, const BenchConfig &cfg, Bench &benc
     delta.retrains = after.retrains - before.retrains;
     drops = bench.link_en_falls[0] - falls;
     nak_words = bench.nak_received[0] - naks;
+    acted = bench.nak_acted[0] - acted;
+    unsent = bench.nak_replays_unsent[0] - unsent_before;
+    wire_replays = bench.wire[0]->replays - wire_replays;
     round_trip = nak_words > 0 ? bench.nak_cycle[0] - bench.aimed_cycle[0] : 0;
     printf("  REPLAY_TIMEOUT %u: NAK %llu link cycles after the flit, REPLAY +%u, NAK_RCVD +%u, "
-           "TIMEOUT +%u, REPLAY_LIMIT +%u, RETRAIN +%u, link-enable drops %llu, NAK words %llu\n",
+           "TIMEOUT +%u, REPLAY_LIMIT +%u, RETRAIN +%u, link-enable drops %llu, NAK words %llu "
+           "of which %llu acted on, %llu NAK replays unsent, %llu replays on the wire\n",
            timeout, (unsigned long long)round_trip, delta.replay, delta.nak, delta.timeout,
-           delta.limits, delta.retrains, (unsigned long long)drops, (unsigned long long)nak_words);
+           delta.limits, delta.retrains, (unsigned long long)drops, (unsigned long long)nak_words,
+           (unsigned long long)acted, (unsigned long long)unsent,
+           (unsigned long long)wire_replays);
+    if (delta.nak != acted) {
+      bench.fail("CNT_NAK_RCVD grew by " + std::to_string(delta.nak) + " at REPLAY_TIMEOUT " +
+                 std::to_string(timeout) + ", expected the " + std::to_string(acted) +
+                 " NAKs that die A was active to check");
+      return false;
+    }
+    uint64_t replays = wire_replays + delta.retrains + unsent;
+    if (delta.replay != replays) {
+      bench.fail("CNT_REPLAY grew by " + std::to_string(delta.replay) + " at REPLAY_TIMEOUT " +
+                 std::to_string(timeout) + ", expected " + std::to_string(replays) +
+                 " from the wire, the limit replays and the NAK replays that sent nothing");
+      return false;
+    }
     return true;
   };
 
@@ -663,6 +689,7 @@ bool test_limit_adjacent(const CaseFile &cf, const BenchConfig &cfg, Bench &benc
   int last_early = -1, first_late = -1;
   uint64_t naks_at_last_early = 0;
   uint32_t counted_at_last_early = 0;
+  uint64_t unsent_at_last_early = 0;
   std::vector<std::string> wrong;
   for (int timeout = int(round_trip) - span; timeout <= int(round_trip) + span; timeout++) {
     uint64_t again = 0;
@@ -676,6 +703,7 @@ bool test_limit_adjacent(const CaseFile &cf, const BenchConfig &cfg, Bench &benc
       last_early = timeout;
       naks_at_last_early = nak_words;
       counted_at_last_early = delta.nak;
+      unsent_at_last_early = unsent;
     }
     if (delta.timeout == 0 && first_late < 0) first_late = timeout;
     if (delta.limits == 0 || delta.limits != delta.retrains || drops != delta.retrains) {
@@ -700,9 +728,9 @@ bool test_limit_adjacent(const CaseFile &cf, const BenchConfig &cfg, Bench &benc
     bench.fail("the sweep did not cross the cycle of the NAK in one step");
     return false;
   }
-  if (naks_at_last_early != 1 || counted_at_last_early != 1) {
-    bench.fail("die A did not receive and count the NAK in the episode whose timeout fired one "
-               "cycle before it, so no two limit requests met in consecutive cycles");
+  if (naks_at_last_early != 1 || counted_at_last_early != 1 || unsent_at_last_early != 1) {
+    bench.fail("die A did not count the NAK and its replay in the cycle after the timeout's limit "
+               "replay, so no two limit requests met in consecutive cycles");
     return false;
   }
   return true;
