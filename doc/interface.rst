@@ -788,12 +788,11 @@ A side that starts a limit replay in link cycle c is still active in cycle
 c + 1 and leaves the active state at the end of it, when ``o_phy_link_en``
 falls. A NAK checked in cycle c + 1 that finds flits to resend starts a second
 replay, which puts no word on the wire. A timeout cannot start it, because the
-timer is held at zero from the first trigger.
-In that case CNT_NAK_RCVD counts the NAK, CNT_REPLAY counts both replays,
-CNT_TIMEOUT counts the first one if the timeout started it, and
-CNT_REPLAYED_FLIT counts no word of either. CNT_REPLAY_LIMIT and CNT_RETRAIN
-count one, and ERR_STATUS.REPLAY_LIMIT is set once, because both requests
-lead to the same retrain.
+timer is held at zero from the first trigger. In that case CNT_NAK_RCVD counts
+the NAK, CNT_REPLAY counts both replays, CNT_TIMEOUT counts the first one if
+the timeout started it, and CNT_REPLAYED_FLIT counts no word of either.
+CNT_REPLAY_LIMIT and CNT_RETRAIN count one, and ERR_STATUS.REPLAY_LIMIT is set
+once, because both requests lead to the same retrain.
 
 A NAK episode starts with a bad CRC or a gap while the link is active. It ends
 on a good NUL or sequenced flit whose seq equals exp, at a clean-up, or when the

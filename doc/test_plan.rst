@@ -111,6 +111,16 @@ Fabric ports
      - ``top_random_s21``, ``top_random_s22``, ``top_random_s23``
      - none, checked against the model
 
+In every top-level test, the testbench probes both fabric ports of both dies
+just before each fabric edge. It flips ``i_msg_tx_valid``,
+``i_axis_tx_tvalid``, ``i_msg_rx_ready`` and ``i_axis_rx_tready`` one at a
+time and expects ``o_msg_tx_ready``, ``o_axis_tx_tready``,
+``o_msg_rx_valid``, ``o_axis_rx_tvalid`` and the receive data, length, TKEEP
+and TLAST to keep the values that they have at the driven inputs. Each test
+prints how many probed edges had each ready and valid output high, so a run
+that never opened a port shows. A two-state simulation sees a dependence only
+where it changes an output in the state at hand.
+
 
 Arbitration
 -----------
@@ -333,10 +343,25 @@ order and every remote credit must be home. Each die must then count one
 retrain and one link-enable drop per limit retrain, and only the limited die must count the
 limit in CNT_REPLAY_LIMIT and ERR_STATUS.REPLAY_LIMIT. CNT_REPLAY of the
 limited die must exceed the replays on the wire by one for each limit retrain,
-and its CNT_TIMEOUT must equal CNT_REPLAY less one bring-up replay per retrain
-and less the NAKs that it received. CNT_CRC_ERR, CNT_NAK_SENT, CNT_NAK_RCVD,
-CNT_REPLAY of the far die and CNT_REPLAYED_FLIT must match the wire, and no
-flit, message or protocol error may be counted.
+and on either die by one for each NAK replay started in the last active
+cycle, which sends nothing. CNT_TIMEOUT of the limited die must equal
+CNT_REPLAY less one bring-up replay per retrain and less the NAKs that found
+flits to resend. CNT_CRC_ERR, CNT_NAK_SENT, CNT_NAK_RCVD, CNT_REPLAY of the
+far die and CNT_REPLAYED_FLIT must match the wire, and no flit, message or
+protocol error may be counted.
+
+The testbench tells from the wire which NAKs a die acts on and which of them
+find flits to resend (the specification, section Replay). It follows every
+good NAK word that it delivers to the link cycle that checks it. The NAK is
+acted on when the word that the die registers at the end of that cycle is a
+NUL or a sequenced flit, unless it is the first such word of a bring-up
+without a fresh side. It finds flits to resend when a new flit past its ack
+was on the die's wire in that cycle or before. The testbench takes the ack of
+every NAK word as valid, because the wire monitor fails a test on an ack
+beyond the flits sent or moving back. CNT_NAK_RCVD must equal the NAKs acted
+on in every test that compares the counters with the wire, for each die
+without a link reset. Where no link-enable drop or INIT restart took place,
+CNT_TIMEOUT must equal CNT_REPLAY less the NAKs that found flits to resend.
 
 A corruption run must cover the first flit of the last replay that is sent
 in full. Its last word must also reach the far die inside the quiet window of
@@ -376,7 +401,11 @@ plus one limit replay per retrain.
 sweeps REPLAY_TIMEOUT across the NAK round trip, so that at one setting the
 timeout and the NAK reach the limit in consecutive link cycles. Every step
 must give one limit hit, one CNT_REPLAY_LIMIT count and one link-enable drop
-per retrain.
+per retrain. In every step CNT_NAK_RCVD must grow by the NAKs acted on, which
+leaves out a NAK that arrives once die A has left the active state, and
+CNT_REPLAY by the replays on the wire, one limit replay per retrain and the
+NAK replays that sent nothing. At the setting where the two requests meet,
+the NAK must be acted on and start a replay that sends nothing.
 
 
 Bring-up and retrain
