@@ -363,6 +363,14 @@ on in every test that compares the counters with the wire, for each die
 without a link reset. Where no link-enable drop or INIT restart took place,
 CNT_TIMEOUT must equal CNT_REPLAY less the NAKs that found flits to resend.
 
+``top_nak_bringup_request`` drops the PHY link under traffic and, in the
+bring-up after the drop, corrupts every cleaned INIT of die B and every second
+one of die A. Die B goes active on a good cleaned INIT of die A and checks a
+corrupted one in its first active cycle, so the word after its first NUL
+carries a NAK. Die A goes active on that NUL and checks the NAK in the cycle of
+its bring-up replay request. The test fails unless a NAK reached a die in such
+a cycle, and CNT_NAK_RCVD must leave it out.
+
 A corruption run must cover the first flit of the last replay that is sent
 in full. Its last word must also reach the far die inside the quiet window of
 the bring-up after the last retrain, unless the case corrupts that bring-up
@@ -433,6 +441,10 @@ Bring-up and retrain
    * - Bring-up without a fresh side replays from the far exp_seq
      - ``top_link_drop``, ``top_bring_up_drop``
      - ``c_bringup_replay``
+   * - NAK checked in the cycle of a bring-up replay request, neither acted
+       on nor counted
+     - ``top_nak_bringup_request``
+     - none, checked by the test
    * - INIT with cleaned = 0 while active restarts bring-up without a
        link-enable drop, on one die or on both in the same link cycle
      - ``top_init_restart_d32``, ``top_init_restart_both_d32``

@@ -685,6 +685,7 @@ void Bench::classify_naks(int d) {
         if (!dut_[d]->o_phy_link_en) nak_replays_unsent[d]++;
       }
     } else {
+      if (own_word_[d] == kActiveWord) nak_under_request[d]++;
       printf("  die %s ignores a NAK delivered at link cycle %llu, %s\n", kDieName[d],
              (unsigned long long)nak.delivered,
              own_word_[d] == kActiveWord ? "which meets its bring-up replay request"
@@ -865,6 +866,17 @@ bool Bench::corrupt_word(int d, const mh::Flit &f, bool new_flit) {
            (unsigned long long)link_edge_);
     return true;
   }
+
+  // Aim at every n-th cleaned INIT of the first bring-up after the link was active
+  int every = cfg_.corrupt_cleaned[d];
+  if (every > 0 && !cleaned_aim_done_[d] && wire[d]->bringing_up) {
+    if (f.init() && f.init_cleaned() && ++cleaned_inits_[d] % uint64_t(every) == 0) {
+      printf("  corrupting cleaned INIT %llu from die %s at link cycle %llu\n",
+             (unsigned long long)cleaned_inits_[d], kDieName[d], (unsigned long long)link_edge_);
+      return true;
+    }
+  }
+  if (every > 0 && cleaned_inits_[d] > 0 && !f.init()) cleaned_aim_done_[d] = true;
 
   // Aim at the last sequence number before the wrap, spaced to let each replay finish
   bool spaced = link_edge_ >= last_aimed_ + 500;

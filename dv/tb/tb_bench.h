@@ -193,6 +193,7 @@ struct BenchConfig {
   int corrupt_split_tails = 0;
   int corrupt_naks = 0;
   int corrupt_inits[kDies] = {0, 0};
+  int corrupt_cleaned[kDies] = {0, 0};
   int corrupt_wraps = 0;
   bool phy_hold = false;
   int replay_timeout = 0;
@@ -274,6 +275,7 @@ class Bench {
   uint64_t nak_acted[kDies] = {0, 0};
   uint64_t nak_with_outstanding[kDies] = {0, 0};
   uint64_t nak_replays_unsent[kDies] = {0, 0};
+  uint64_t nak_under_request[kDies] = {0, 0};
   uint64_t inits_corrupted[kDies] = {0, 0};
   uint64_t wraps_corrupted[kDies] = {0, 0};
   uint64_t injected_received[kDies] = {0, 0};
@@ -377,6 +379,8 @@ class Bench {
   OwnWord own_word_[kDies] = {kNoWord, kNoWord};
   bool own_bringup_replay_[kDies] = {false, false};
   std::deque<PendingNak> pending_naks_[kDies];
+  uint64_t cleaned_inits_[kDies] = {0, 0};
+  bool cleaned_aim_done_[kDies] = {false, false};
   uint64_t last_aimed_ = 0;
   int last_nak_ack_[kDies] = {-1, -1};
   uint64_t nak_since_run_[kDies] = {0, 0};

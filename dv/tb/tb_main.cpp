@@ -169,9 +169,21 @@ bool registers_at_end(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) 
   bool error_free = cfg.corrupt_rate == 0.0 && cfg.corrupt_words[0].empty() &&
                     cfg.corrupt_words[1].empty() && cfg.corrupt_split_tails == 0 &&
                     cfg.corrupt_naks == 0 && cfg.corrupt_inits[0] == 0 &&
-                    cfg.corrupt_inits[1] == 0 && cfg.corrupt_wraps == 0;
+                    cfg.corrupt_inits[1] == 0 && cfg.corrupt_wraps == 0 &&
+                    cfg.corrupt_cleaned[0] == 0 && cfg.corrupt_cleaned[1] == 0;
   printf("  counters\n");
   if (!tb::check_counters(bench, error_free)) return false;
+
+  // Prove that a NAK met a bring-up replay request and was left uncounted
+  if (cf.number("expect_nak_under_request", 0) != 0) {
+    uint64_t met = bench.nak_under_request[0] + bench.nak_under_request[1];
+    printf("  NAKs checked in the cycle of a bring-up replay request: %llu\n",
+           (unsigned long long)met);
+    if (met == 0) {
+      bench.fail("no NAK reached a die in the cycle of its bring-up replay request");
+      return false;
+    }
+  }
 
   // Prove that a lost NAK was recovered by the replay timeout
   if (cf.number("expect_timeouts", 0) == 0) return true;
@@ -1022,7 +1034,8 @@ int main(int argc, char **argv) {
       "delays",        "check_replay_timer", "lead_min",  "lead_max",        "decoy_stall",
       "sync_delay",    "limit_die",     "replay_limit",  "replay_timeout",  "limit_retrains",
       "corrupt_run_a", "corrupt_run_b", "corrupt_both_after", "bringup_corrupt_replays",
-      "min_stall_bodies", "min_credit_stops"};
+      "min_stall_bodies", "min_credit_stops", "corrupt_cleaned_a", "corrupt_cleaned_b",
+      "expect_nak_under_request"};
   static const char *kPortFields[] = {"rate", "len", "sparse", "null", "last", "ll_rate", "ready"};
   for (const auto &item : cf.items) {
     // Take a dotted key only as a port setting, so that a misspelt port is not skipped
@@ -1083,6 +1096,8 @@ int main(int argc, char **argv) {
   cfg.corrupt_naks = int(cf.number("corrupt_naks", 0));
   cfg.corrupt_inits[0] = int(cf.number("corrupt_init_a", 0));
   cfg.corrupt_inits[1] = int(cf.number("corrupt_init_b", 0));
+  cfg.corrupt_cleaned[0] = int(cf.number("corrupt_cleaned_a", 0));
+  cfg.corrupt_cleaned[1] = int(cf.number("corrupt_cleaned_b", 0));
   cfg.corrupt_wraps = int(cf.number("corrupt_wraps", 0));
   cfg.watchdog = uint64_t(cf.number("watchdog", 4000));
   cfg.phy_hold = cf.number("phy_hold", 0) != 0;
@@ -1105,7 +1120,8 @@ int main(int argc, char **argv) {
   bench.strict_nul_seq = cfg.corrupt_rate == 0.0 && cfg.corrupt_words[0].empty() &&
                          cfg.corrupt_words[1].empty() && cfg.corrupt_split_tails == 0 &&
                          cfg.corrupt_naks == 0 && cfg.corrupt_inits[0] == 0 &&
-                         cfg.corrupt_inits[1] == 0 && cfg.corrupt_wraps == 0;
+                         cfg.corrupt_inits[1] == 0 && cfg.corrupt_wraps == 0 &&
+                         cfg.corrupt_cleaned[0] == 0 && cfg.corrupt_cleaned[1] == 0;
 
   // Run the test body
   bool ok = false;
