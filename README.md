@@ -126,7 +126,7 @@ of `mh_d2d`. The test plan names the test and cover point of each feature.
 
 | Check | Make target | Result |
 |---|---|---|
-| Unit and top-level tests | `make test` | 10 unit tests and 156 top-level cases, of which `top_lowlat_d32` is a listed known issue |
+| Unit and top-level tests | `make test` | 10 unit tests and 162 top-level cases, of which `top_lowlat_d32` is a listed known issue (171 passed at revision a5381c8) |
 | Sequencer proofs with the reset controller | `make formal` | 13 tasks at 10 ratios, bounded at 80 link cycles (200 at 8/31 and 31/32), in 79 s |
 | Crossing proofs with the sequencer and the ratio-change drain | `make formal` | 26 tasks at 7 ratios and through changes between 2/3 and 3/4 and between 1/2 and 1/1, in 632 s at four jobs |
 | Line, branch and cover-point coverage | `make coverage` | 99.8% of lines (1,410 of 1,413), 99.7% of branches (1,472 of 1,476), all 58 cover points of the test plan |
@@ -272,8 +272,8 @@ cycles in which every delivered message is checked against the model and every
 word on the wire against zlib's crc32. The reset from X passes at 1/1 and at
 1/4: every control output is known from the first edge of its domain that
 samples its reset low, and the ID read after release returns 0x4D480100
-without PSLVERR. The testbench build takes about 40 minutes of Verilator at
-4.7 GB, and the run about 5 minutes. The one test that reads an RTL register
+without PSLVERR. The testbench build took 28 minutes of Verilator at
+4.8 GB on the netlist of revision c4ba3fa, and the run about 5 minutes. The one test that reads an RTL register
 by name (`apb_reset`) fails at once on a netlist build, which has no such
 name.
 
