@@ -425,10 +425,19 @@ bool test_sync_after_reset(const CaseFile &cf, const BenchConfig &cfg, Bench &be
   auto held = [&] { return bench.in_reset(die, kLink); };
   auto released = [&] { return !bench.in_reset(die, kLink); };
   auto moved = [&] { return !bench.sync_fault_pending(die); };
-  auto active = [&] { return bench.link_active() && bench.credits_ready(); };
+
+  // Wait for the bring-up that follows the reset. The wire monitors keep their active flag
+  // through it, so without this the register reads below can come before the first pulse at
+  // the true phase, which a late pulse far into a long hyperperiod puts past them.
+  auto restarted = [&] { return bench.wire[die]->bringing_up; };
+  auto active = [&] {
+    return !bench.wire[0]->bringing_up && !bench.wire[1]->bringing_up && bench.link_active() &&
+           bench.credits_ready();
+  };
   if (!bench.run_until(held, 10, "the link reset") ||
       !bench.run_until(released, 100, "the link reset release") ||
       !bench.run_until(moved, 200, "the late sync pulse") ||
+      !bench.run_until(restarted, 5000, "the bring-up after the reset") ||
       !bench.run_until(active, 5000, "the link and its credits after the reset")) {
     return false;
   }
