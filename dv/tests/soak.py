@@ -23,7 +23,13 @@ KINDS = ["traffic"] * 4 + ["corrupt"] * 2 + ["ratio_change"] * 2 + ["reset"] * 3
         ["reset_full", "sync", "retrain"]
 
 # Kinds that only a list of kinds on the command line asks for
-AIMED_KINDS = ["reset_split", "reset_full_short"]
+AIMED_KINDS = ["reset_split", "reset_full_short", "ratio_change_replay", "corrupt_tail",
+               "corrupt_ack", "credits_8_31", "sync_after_reset"]
+
+# Test run by each kind that is not a test of its own
+KIND_TESTS = {"corrupt": "traffic", "reset_split": "reset", "reset_full_short": "reset_full",
+              "ratio_change_replay": "ratio_change", "corrupt_tail": "traffic",
+              "corrupt_ack": "traffic", "credits_8_31": "traffic"}
 
 
 def pick_ratio(rng):
@@ -33,6 +39,10 @@ def pick_ratio(rng):
 
 def ratio_text(ratio):
     return "%d/%d" % ratio
+
+
+def long_delay(rng):
+    return rng.randint(28, 32) if rng.random() < 0.5 else rng.randint(0, 32)
 
 
 def length_range(rng, low=0):
@@ -128,6 +138,121 @@ def make_ratio_change(rng, keys):
     keys["axis.len"] = length_range(rng)
 
 
+# Put a die at a ratio whose saturated ports fill every flit
+def fast_ratio(rng, keys, die):
+    ratio = rng.choice([(1, 1), (31, 32), (15, 16), (7, 8), (29, 32), (13, 14)])
+    keys["ratio_" + die] = ratio_text(ratio)
+    keys["phase_" + die] = rng.randrange(ratio[1])
+
+
+# Change one die's ratio under full traffic while replays run, some of them for split tails
+def make_ratio_change_replay(rng, keys):
+    make_ratio_change(rng, keys)
+    keys["delay"] = long_delay(rng)
+    keys["corrupt_rate"] = rng.choice(CORRUPT_RATES[1:])
+    if rng.random() < 0.5:
+        streaming = "b" if keys["change_die"] == "a" else "a"
+        fast_ratio(rng, keys, streaming)
+        keys["msg.len"] = length_range(rng, 1)
+        keys["axis.len"] = length_range(rng, 1)
+        keys["corrupt_split_tails"] = rng.randint(1, 2)
+
+
+# Corrupt tails of split messages, and some of the NAKs that ask for them
+def make_corrupt_tail(rng, keys):
+    keys["delay"] = long_delay(rng)
+    keys["cycles"] = rng.randint(4000, 15000)
+    traffic_settings(rng, keys, low_rate=0.6, backpressure=False, min_len=1)
+    weight_settings(rng, keys)
+
+    # Fill every flit so that messages split, which takes long messages at full rate and fast
+    # fabric clocks on both dies, because the receiver's pace returns the credits
+    for die in "ab":
+        fast_ratio(rng, keys, die)
+    long_port = rng.choice(("msg", "axis"))
+    for port in ("msg", "axis"):
+        keys[port + ".rate"] = 1
+        keys[port + ".len"] = "3-3" if port == long_port else rng.choice(("2-3", "3-3"))
+    for key in ("axis.sparse", "axis.null"):
+        keys.pop(key, None)
+    tails = rng.randint(1, keys["cycles"] // 1500)
+    keys["corrupt_split_tails"] = tails
+    naks = rng.randint(0, tails)
+    if naks:
+        keys["corrupt_naks"] = naks
+        keys["expect_timeouts"] = 1
+    keys["check_counters"] = 1
+
+
+# Corrupt a run of one die's words, acknowledgements included, longer than the replay timeout
+def make_corrupt_ack(rng, keys):
+    keys["delay"] = long_delay(rng)
+    keys["cycles"] = rng.randint(4000, 10000)
+    traffic_settings(rng, keys, low_rate=0.6)
+    first = rng.randint(1200, 1000 + keys["cycles"] // 2)
+    length = rng.randint(400, 700)
+    die = rng.choice("ab")
+    keys["corrupt_" + die] = ",".join(str(word) for word in range(first, first + length))
+    keys["expect_timeouts"] = 1
+    keys["check_counters"] = 1
+
+
+# Run a die at 8/31 with receive buffers full, by blocked or stalled consumers
+def make_credits_8_31(rng, keys):
+    slow = rng.choice("ab")
+    keys["ratio_" + slow] = "8/31"
+    keys["phase_" + slow] = rng.randrange(31)
+    far = "b" if slow == "a" else "a"
+    if rng.random() < 0.5:
+        keys["ratio_" + far] = rng.choice(["1/4", "8/31"])
+        keys["phase_" + far] = rng.randrange(int(keys["ratio_" + far].split("/")[1]))
+    keys["delay"] = long_delay(rng)
+    for port in ("msg", "axis"):
+        keys[port + ".rate"] = 1
+        keys[port + ".len"] = length_range(rng)
+    ports = [die + "." + port for die in "ab" for port in ("msg", "axis")]
+    chosen = rng.sample(ports, rng.randint(1, 4))
+    if rng.random() < 0.5:
+        keys["test"] = "counters"
+        keys["cycles"] = rng.randint(3000, 6000)
+        keys["watchdog"] = 12000
+        keys["stall"] = " ".join(chosen)
+        keys["stall_corrupt_rate"] = rng.choice(["0", "1/200", "1/40"])
+        keys["stall_hold"] = rng.randint(1000, 3000)
+        # A lost NAK of a corrupted NUL needs no recovery, so no timeout is expected here
+        if keys["stall_corrupt_rate"] != "0" and rng.random() < 0.6:
+            keys["stall_naks"] = rng.randint(1, 2)
+        return
+    keys["cycles"] = rng.randint(8000, 14000)
+    blocks = []
+    for port in chosen:
+        start = rng.randint(100, 1000)
+        blocks.append("%s %d %d" % (port, start, start + rng.randint(3000, 6000)))
+    keys["block"] = blocks
+    keys["watchdog"] = 12000
+    keys["expect_exhausted"] = " ".join(
+        ("b" if port[0] == "a" else "a") + port[1:] for port in chosen)
+    keys["check_counters"] = 1
+    if rng.random() < 0.3:
+        keys["corrupt_rate"] = rng.choice(CORRUPT_RATES[1:3])
+
+
+# Move the first sync pulse after a link reset into the hyperperiod
+def make_sync_after_reset(rng, keys):
+    die = rng.choice("ab")
+    ratio = pick_ratio(rng)
+    while ratio[1] == 1:
+        ratio = pick_ratio(rng)
+    keys["ratio_" + die] = ratio_text(ratio)
+    keys["phase_" + die] = rng.randrange(ratio[1])
+    keys["target_die"] = die
+    keys["sync_delay"] = rng.randint(1, ratio[1] - 1)
+    keys["delay"] = long_delay(rng)
+    keys["cycles"] = rng.randint(2000, 6000)
+    keys["watchdog"] = 12000
+    traffic_settings(rng, keys, low_rate=0.5)
+
+
 def make_reset(rng, keys, split=False):
     domain = "link" if split else rng.choice(("link", "fabric", "apb"))
     keys["reset_die"] = rng.choice("ab")
@@ -192,8 +317,7 @@ def make_retrain(rng, keys):
 def make_case(seed, kinds):
     rng = random.Random(seed)
     kind = kinds[seed % len(kinds)]
-    test = {"corrupt": "traffic", "reset_split": "reset", "reset_full_short": "reset_full"}.get(
-        kind, kind)
+    test = KIND_TESTS.get(kind, kind)
     name = "soak_%d_%s" % (seed, kind)
     keys = base_settings(rng, name, test, seed)
     if kind in ("traffic", "corrupt"):
@@ -206,13 +330,26 @@ def make_case(seed, kinds):
         make_reset_full(rng, keys, kind == "reset_full_short")
     elif kind == "sync":
         make_sync(rng, keys)
+    elif kind == "ratio_change_replay":
+        make_ratio_change_replay(rng, keys)
+    elif kind == "corrupt_tail":
+        make_corrupt_tail(rng, keys)
+    elif kind == "corrupt_ack":
+        make_corrupt_ack(rng, keys)
+    elif kind == "credits_8_31":
+        make_credits_8_31(rng, keys)
+    elif kind == "sync_after_reset":
+        make_sync_after_reset(rng, keys)
     else:
         make_retrain(rng, keys)
     path = os.path.join(OUT, "cases", name + ".case")
+
+    # Write a key that holds a list once per item
     with open(path, "w") as out:
         out.write("# Random soak case of seed %d\n" % seed)
         for key, value in keys.items():
-            out.write("%s = %s\n" % (key, value))
+            for item in value if isinstance(value, list) else [value]:
+                out.write("%s = %s\n" % (key, item))
     return path, keys
 
 
