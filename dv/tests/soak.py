@@ -150,12 +150,14 @@ def make_ratio_change_replay(rng, keys):
     make_ratio_change(rng, keys)
     keys["delay"] = long_delay(rng)
     keys["corrupt_rate"] = rng.choice(CORRUPT_RATES[1:])
+    # Aim at one split tail before the first change, while both dies run fast and full
     if rng.random() < 0.5:
-        streaming = "b" if keys["change_die"] == "a" else "a"
-        fast_ratio(rng, keys, streaming)
-        keys["msg.len"] = length_range(rng, 1)
-        keys["axis.len"] = length_range(rng, 1)
-        keys["corrupt_split_tails"] = rng.randint(1, 2)
+        for die in "ab":
+            fast_ratio(rng, keys, die)
+        long_port = rng.choice(("msg", "axis"))
+        for port in ("msg", "axis"):
+            keys[port + ".len"] = "3-3" if port == long_port else rng.choice(("2-3", "3-3"))
+        keys["corrupt_split_tails"] = 1
 
 
 # Corrupt tails of split messages, and some of the NAKs that ask for them
