@@ -213,10 +213,8 @@ std::string ChannelModel::deliver(const Msg &seen, Entry *entry_out) {
   if (delivered_ >= entries_.size()) return "message delivered that was never sent: " + seen.str();
   if (!(entries_[delivered_].msg == seen)) {
     size_t skipped = 0;
-    if (!resume_later(loss_, delivered_, seen, &skipped)) {
-      std::string err = skip(loss_, delivered_, seen, &skipped);
-      if (!err.empty()) return err;
-    }
+    std::string err = skip(loss_, delivered_, seen, &skipped);
+    if (!err.empty() && !resume_later(loss_, delivered_, seen, &skipped)) return err;
     lost_ += skipped;
   } else {
     note_match(loss_, delivered_);
@@ -231,9 +229,9 @@ std::string ChannelModel::wire(const Msg &seen) {
   if (wired_ >= entries_.size()) return "message on the wire that was never sent: " + seen.str();
   if (!(entries_[wired_].msg == seen)) {
     size_t skipped = 0;
-    if (!resume_later(wire_loss_, wired_, seen, &skipped)) {
-      std::string err = skip(wire_loss_, wired_, seen, &skipped);
-      if (!err.empty()) return "on the wire, " + err;
+    std::string err = skip(wire_loss_, wired_, seen, &skipped);
+    if (!err.empty() && !resume_later(wire_loss_, wired_, seen, &skipped)) {
+      return "on the wire, " + err;
     }
   } else {
     note_match(wire_loss_, wired_);
@@ -280,7 +278,10 @@ std::string ChannelModel::skip(LossWindow &window, size_t &next, const Msg &seen
 // Move a run that resumed on an ambiguous message to a later copy of it, when
 // that copy and the messages after it explain every delivery since. Messages
 // that are equal cannot be told apart, so the run of lost messages then
-// reaches up to that copy, still within the window's limit.
+// reaches up to that copy, still within the window's limit. This is tried only
+// after a skip from the expected message has failed, because the copies were
+// listed when the ambiguous message matched, and a copy accepted later (such
+// as a null placeholder accepted after a link reset) is missing from the list.
 bool ChannelModel::resume_later(LossWindow &window, size_t &next, const Msg &seen,
                                 size_t *skipped) {
   size_t since = next - window.resumed;
