@@ -513,7 +513,8 @@ Resets and registers
      - ``top_reset_link_split_7_8``, ``top_reset_link_split_1_4``,
        ``top_reset_link_split_8_31``, ``top_reset_link_split_d0``,
        ``top_reset_link_split_1_2_1to1``, ``top_reset_link_far_full_7_8``,
-       ``top_reset_link_far_full_1_4``, ``top_reset_link_8_31_mid``
+       ``top_reset_link_far_full_1_4``, ``top_reset_link_8_31_mid``,
+       ``top_reset_link_null_copy_1_2``
      - ``c_link_reset_alone``
    * - Link reset alone with a full transmit queue and a full fabric-side
        receive buffer
