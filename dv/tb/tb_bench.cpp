@@ -340,7 +340,7 @@ void Bench::post_link() {
       if (valid && !w.corrupt && w.nak) {
         nak_received[d]++;
         nak_cycle[d] = link_edge_;
-        nak_since_run_[d]++;
+        naks_unanswered_[d].push_back(link_edge_);
       }
       if (valid && w.injected) injected_received[d]++;
       if (valid && w.held) held_received[d]++;
@@ -543,11 +543,18 @@ void Bench::phy_capture(int d) {
     } while (mh::flit_crc_ok(w.bytes));
     words_corrupted[d]++;
   }
-  // Note where each replay run starts, at its leading NUL, and whether a NAK started it
+  // Note where each replay run starts, at its leading NUL, and whether a NAK started it. Every
+  // good NAK starts or restarts a run a few link cycles after it arrives, so two NAKs that
+  // arrive within that delay start two runs, and each run is given the oldest NAK not yet
+  // answered. A NAK that started no run, because nothing was outstanding, is dropped after the
+  // delay so that it cannot claim a later timeout run.
   bool fresh = new_flit || (f.nul() && f.seq == wire[d]->next_seq());
+  const uint64_t nak_to_replay = 8;
+  std::deque<uint64_t> &naks = naks_unanswered_[d];
+  while (!naks.empty() && naks.front() + nak_to_replay < link_edge_) naks.pop_front();
   if (!fresh && f.nul()) {
-    replay_runs[d].push_back(ReplayRun{link_edge_, nak_since_run_[d] > 0});
-    nak_since_run_[d] = 0;
+    replay_runs[d].push_back(ReplayRun{link_edge_, !naks.empty()});
+    if (!naks.empty()) naks.pop_front();
     check_replay_timer(d);
     replay_open_[d] = true;
   }

@@ -356,7 +356,7 @@ class Bench {
   bool last_word_init_[kDies] = {true, true};
   uint64_t last_aimed_ = 0;
   int last_nak_ack_[kDies] = {-1, -1};
-  uint64_t nak_since_run_[kDies] = {0, 0};
+  std::deque<uint64_t> naks_unanswered_[kDies];
   int acked_view_[kDies] = {mh::kSeqMod - 1, mh::kSeqMod - 1};
   uint64_t timer_restart_[kDies] = {0, 0};
   bool replay_open_[kDies] = {false, false};
