@@ -682,7 +682,7 @@ Corner cases of the requirements
        ``top_ratio_change_replay_8_31``, ``top_ratio_change_replay_s111``,
        ``top_ratio_change_replay_s112``, ``top_ratio_change_nak_d31``,
        ``top_ratio_change_timeout_open``, ``top_ratio_change_timeout_closed``,
-       ``top_ratio_change_nak_timeout_d30``
+       ``top_ratio_change_nak_timeout_d30``, ``top_ratio_change_nak_pair``
      - ``c_ratio_change_replay``
    * - A corrupted flit that carries the tail of a split message
      - ``top_corrupt_tail_nak``, ``top_corrupt_tail_8_31``
