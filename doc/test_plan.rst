@@ -584,7 +584,8 @@ Resets and registers
      - ``top_reset_link_split_7_8``, ``top_reset_link_split_1_4``,
        ``top_reset_link_split_8_31``, ``top_reset_link_split_d0``,
        ``top_reset_link_split_1_2_1to1``, ``top_reset_link_far_full_7_8``,
-       ``top_reset_link_far_full_1_4``, ``top_reset_link_8_31_mid``
+       ``top_reset_link_far_full_1_4``, ``top_reset_link_8_31_mid``,
+       ``top_reset_link_null_copy_1_2``
      - ``c_link_reset_alone``
    * - Link reset alone while slow consumers leave messages in the
        fabric-side receive buffer, each of which must be delivered
@@ -797,7 +798,7 @@ Corner cases of the requirements
        ``top_ratio_change_replay_8_31``, ``top_ratio_change_replay_s111``,
        ``top_ratio_change_replay_s112``, ``top_ratio_change_nak_d31``,
        ``top_ratio_change_timeout_open``, ``top_ratio_change_timeout_closed``,
-       ``top_ratio_change_nak_timeout_d30``
+       ``top_ratio_change_nak_timeout_d30``, ``top_ratio_change_nak_pair``
      - ``c_ratio_change_replay``
    * - A corrupted flit that carries the tail of a split message
      - ``top_corrupt_tail_nak``, ``top_corrupt_tail_8_31``

@@ -384,7 +384,7 @@ class Bench {
   bool cleaned_aim_done_[kDies] = {false, false};
   uint64_t last_aimed_ = 0;
   int last_nak_ack_[kDies] = {-1, -1};
-  uint64_t nak_since_run_[kDies] = {0, 0};
+  std::deque<uint64_t> naks_unanswered_[kDies];
   int acked_view_[kDies] = {mh::kSeqMod - 1, mh::kSeqMod - 1};
   bool nul_open_[kDies] = {false, false};
   int nul_seq_[kDies] = {0, 0};
