@@ -910,6 +910,19 @@ soaks below ran on fixed seeds, and every failure was traced.
        testbench
      - 3,300
      - none
+   * - fourth soak, 7100000 to 7101999 over the default kinds, then
+       7200000 to 7202655, 7300000 to 7316819 and 7400000 to 7419472
+       weighted toward the corner cases of the requirements
+     - 40,949
+     - 4, a model fault and a testbench fault (both fixed and kept as
+       ``top_reset_link_null_copy_1_2`` and ``top_ratio_change_nak_pair``),
+       a fault of the case generator (fixed), and a low-latency message over
+       its bound at PHY delay 31, the class of ``top_lowlat_d32``
+   * - short soaks beside RTL and testbench changes, in the ranges from
+       500000, 510000, 700000, 710000, 720000, 730000, 740000, 760000,
+       950000, 960000 and 980000
+     - 8,409
+     - none
 
 The second soak lifted three testbench limits: NAK replays during a ratio
 change at corruption rates up to one word in 30, split-message link resets at
@@ -930,6 +943,13 @@ full queues. The 47 failures of the 42,020 cases were these:
   ``top_reset_fabric_slow_far_8_31`` and ``top_reset_fabric_slow_far_5_18``.
 - 2 sync-error runs (seeds 211706 and 227456) in which the model matched two
   identical null placeholders to each other. Both pass on the present model.
+
+The fourth soak added the kinds ``ratio_change_replay``, ``corrupt_tail``,
+``corrupt_ack``, ``credits_8_31`` and ``sync_after_reset``, which run only
+when named, and PHY delays of 28 to 32 in half of their cases. About 5,500 of
+its cases ran at PHY delay 31 or 32. ``corrupt_ack`` forces its timeout with a
+run of corrupted words, not a single corrupted acknowledgement, and
+``sync_after_reset`` delays the first pulse after a link-domain reset only.
 
 
 Formal proofs

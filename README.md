@@ -126,10 +126,10 @@ of `mh_d2d`. The test plan names the test and cover point of each feature.
 
 | Check | Make target | Result |
 |---|---|---|
-| Unit and top-level tests | `make test` | 10 unit tests and 162 top-level cases, of which `top_lowlat_d32` is a listed known issue (171 passed at revision a5381c8) |
-| Sequencer proofs with the reset controller | `make formal` | 13 tasks at 10 ratios, bounded at 80 link cycles (200 at 8/31 and 31/32), in 79 s |
-| Crossing proofs with the sequencer and the ratio-change drain | `make formal` | 26 tasks at 7 ratios and through changes between 2/3 and 3/4 and between 1/2 and 1/1, in 632 s at four jobs |
-| Line, branch and cover-point coverage | `make coverage` | 99.8% of lines (1,410 of 1,413), 99.7% of branches (1,472 of 1,476), all 58 cover points of the test plan |
+| Unit and top-level tests | `make test` | 10 unit tests and 164 top-level cases, of which `top_lowlat_d32` is a listed known issue (173 passed, 0 failed at revision d66665c) |
+| Sequencer proofs with the reset controller | `make formal` | 13 tasks at 10 ratios, bounded at 80 link cycles (200 at 8/31 and 31/32), in 56 s |
+| Crossing proofs with the sequencer and the ratio-change drain | `make formal` | 26 tasks at 7 ratios and through changes between 2/3 and 3/4 and between 1/2 and 1/1, in 537 s at four jobs |
+| Line, branch and cover-point coverage | `make coverage` | 99.8% of lines (1,417 of 1,420), 99.7% of branches (1,478 of 1,482), all 62 cover points of the test plan |
 | Mutants | `make mutants` | 27 of 30 killed, m16 proved equivalent by `dv/mutants/proofs/prove_m16.sh`, m12 and m28 waived with the reasons in `dv/mutants/table.tsv` |
 | Link protocol and register crossing models | `make model` | every checker decides within five minutes, and the runs that must fail do |
 | Random soak | none, run by `dv/tests/soak.py` | three soaks on fixed seeds, every failure traced, with the counts and causes in the test plan |
