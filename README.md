@@ -213,45 +213,43 @@ the constraints, or a missing report. Both clocks are constrained at 3,125 ps,
 and every port has its own minimum and maximum delay, with 30% of the period
 given to the unit on the far side. mh_pack and mh_unpack are past the limit,
 so their sub-units are run instead, the receive buffer at 64 beats, half its
-depth in the block. A run takes 5 to 65 minutes on four to six cores.
+depth in the block. A run takes 5 to 75 minutes on four to six cores.
 
 | Run (`make pnr`) | RTL | Cells | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | DRC | Unrouted | Result |
 |---|---|---|---|---|---|---|---|---|---|
-| mh_xing | b921e63 | 5,300 | +501.6 | +43.0 | +884.8 | +16.9 | 0 | 0 | pass |
-| mh_pack_arb | b921e63 | 1,607 | +47.2 | +42.3 | +700.4 | +20.1 | 0 | 0 | pass |
-| mh_rseq | a4c1a33 | 966 | +1,376.3 | +15.4 | +1,814.9 | +9.1 | 0 | 0 | pass |
-| mh_rstc | a4c1a33 | 274 | +1,105.7 | +23.5 | +1,188.3 | +12.4 | 0 | 0 | pass |
-| mh_regs | a4c1a33 | 6,232 | +1,450.0 | +12.9 | +1,852.5 | +6.4 | 0 | 0 | pass, under the earlier constraints |
-| mh_lctl | 961c4ed | 751 | +1,764.9 | +6.8 | +1,993.8 | +10.0 | 0 | 0 | pass |
-| mh_probe | 961c4ed | 1,595 | +1,399.4 | +54.6 | +1,822.6 | +22.2 | 0 | 0 | pass |
-| mh_chan, stream | 961c4ed | 10,632 | +535.5 | +37.5 | +933.7 | +18.4 | 0 | 0 | pass |
-| mh_retry | 30d6d60 | 10,378 | +264.2 | +106.3 | +801.3 | +30.6 | 0 | 0 | pass |
+| mh_retry | 30d6d60 | 10,378 | +264.2 | +106.3 | +801.3 | +30.6 | 0 | 0 | pass, same logic as now |
+| mh_chan, message | eee7fa3 | 10,142 | +830.8 | +39.9 | +1,070.2 | +18.1 | 0 | 0 | pass, same logic as now |
+| mh_chan, stream | 961c4ed | 10,632 | +535.5 | +37.5 | +933.7 | +18.4 | 0 | 0 | pass, logic changed since |
+| mh_pack_txq | eee7fa3 | 17,530 | +224.4 | +59.6 | +772.1 | +24.2 | 0 | 0 | pass, same logic as now |
+| mh_unpack_rxbuf, 64 beats | eee7fa3 | 29,136 | +791.1 | +60.1 | +1,171.5 | +25.3 | 0 | 0 | pass, same logic as now |
+| mh_pack_arb | b921e63 | 1,607 | +47.2 | +42.3 | +700.4 | +20.1 | 0 | 0 | pass, logic changed since |
+| mh_xing | b921e63 | 5,300 | +501.6 | +43.0 | +884.8 | +16.9 | 0 | 0 | pass, same logic, 267-bit slots |
+| mh_rseq | a4c1a33 | 966 | +1,376.3 | +15.4 | +1,814.9 | +9.1 | 0 | 0 | pass, logic changed since |
+| mh_rstc | a4c1a33 | 274 | +1,105.7 | +23.5 | +1,188.3 | +12.4 | 0 | 0 | pass, logic changed since |
+| mh_regs | eee7fa3 | 6,555 | +1,109.5 | +41.8 | +1,704.1 | +19.0 | 0 | 0 | pass, same logic as now |
+| mh_lctl | 961c4ed | 751 | +1,764.9 | +6.8 | +1,993.8 | +10.0 | 0 | 0 | pass, same logic as now |
+| mh_probe | 961c4ed | 1,595 | +1,399.4 | +54.6 | +1,822.6 | +22.2 | 0 | 0 | pass, logic changed since |
 
-mh_retry passed on its fourth attempt, on the present RTL. The first stopped
-on routing congestion beside a macro, fixed with a wider macro halo. The
-second and third missed hold at BC by 6.8 ps and 1.0 ps on a path from an
-input straight to a replay-RAM `wd_in` pin, because the flow repairs hold
-after global routing but not after detailed routing. `syn/config.mk` now
-repairs hold to a margin of 60 ps, which the fourth run kept through detailed
-routing. The runs before it used no margin (up to mh_regs) or 20 ps (mh_lctl,
-mh_probe, mh_chan for the stream channel). The one run of mh_chan for the
-message channel, at 60 ps, stopped in clock-tree synthesis when hold repair
-reached the flow's buffer limit (RSZ-0060), so `syn/config.mk` now gives the
-60 ps margin to mh_retry only and 20 ps to the other units. mh_chan for the
-message channel has not been run again, and mh_pack_txq and mh_unpack_rxbuf
-at 64 beats have no layout result.
+A run marked same logic comes from an earlier revision whose RTL of that unit
+differs from the present one only in comments, assertions, formatting and
+named widths of the same value (for mh_retry and mh_pack_arb a Yosys
+equivalence check of the synthesized logic before and after the named widths
+passed). A run marked logic changed since was made before a change to that
+unit's logic, and the present RTL of that unit has not been laid out. The mh_xing run
+used 267-bit slots, before the transmit slot grew to 271 bits.
 
-The mh_regs run predates two corrections to the constraints. The APB crossings were then
-cut outright, and they are now held to one link period. The register block's
-link-side ports (`o_pend_*`, `o_probe_*`, `i_probe_*`) were then matched by
-the APB port pattern and so cut from timing too. The corrected constraints
-were checked on the routed mh_regs database with OpenSTA, where every APB
-crossing and every such port path meets the link period at WC with at least
-1,610 ps to spare, but the unit has not been laid out again. The RTL of the
-other runs has changed since their revisions (the register-file wrapper of the
-queues and receive buffers, the null-drop count, the strobe check against the
-sync pulse and the probe's receive stamp), and `make synth` times the present
-RTL before placement.
+mh_retry passed on its fourth attempt. The first stopped on routing
+congestion beside a macro, fixed with a wider macro halo. The second and third
+missed hold at BC by 6.8 ps and 1.0 ps on a path from an input straight to a
+replay-RAM `wd_in` pin, because the flow repairs hold after global routing but
+not after detailed routing. `syn/config.mk` now repairs hold to a margin of
+60 ps for mh_retry and 20 ps for the other units. The first run of mh_chan for
+the message channel, at 60 ps, stopped in clock-tree synthesis when hold
+repair reached the flow's buffer limit (RSZ-0060), and its second run, at
+20 ps, passed. The runs of mh_xing, mh_pack_arb, mh_rseq and mh_rstc came
+before the margin and used none. mh_regs passed again under the corrected
+APB constraints, which hold its crossings to one link period and time its
+link-side ports in the link domain.
 
 The mh_xing run has both clocks at the same period with aligned edges, the
 1/1 case and the tightest, and times the fabric-to-link path from a slot
