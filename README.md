@@ -7,9 +7,12 @@ replay and per-channel credits. Each die runs its fabric clock at its own ratio
 p/q of the 320 MHz link clock (1/4 to 1, q up to 32), and data crosses between
 the clocks through scheduled lockstep crossings with no asynchronous FIFO.
 
-The RTL is feature-complete for release 1.0, and the known-issues list at the
-end holds no data corruption and no hang. Release sign-off is not complete,
-because `make pnr` has not passed every unit run (see Physical layout).
+This is release 1.0. The RTL has every feature in the table below, the
+known-issues list holds no data corruption and no hang, and `.ci/run` passes
+on a clean clone. Every unit run of `make pnr` has passed, but the runs of
+mh_chan for the stream channel, mh_pack_arb, mh_rseq, mh_rstc and mh_probe
+come from earlier revisions whose logic of those units has changed since (see
+Physical layout and Known issues).
 
 ```
  fabric clock (p/q)                  link clock (320 MHz)                          PHY
@@ -279,13 +282,13 @@ name.
 
 | Item | Reason |
 |---|---|
-| Layout not complete | `make pnr` has passed 9 of 12 unit runs (see Physical layout). mh_chan for the message channel stopped in clock-tree synthesis on its one run, mh_pack_txq and mh_unpack_rxbuf at 64 beats have no result, mh_regs has not been laid out again under the corrected APB constraints, and most passing runs come from earlier revisions of the RTL. |
+| Layout of five units from earlier RTL | `make pnr` has passed all 12 unit runs, but the present logic of mh_chan for the stream channel (the null-drop restart and the probe's receive stamp), mh_pack_arb (tables and balance sized to their ranges), mh_rseq (the strobe checks against the sync pulse and the clocks' running ratio), mh_rstc (the forced reset bit) and mh_probe (the receive stamp and the idle state until armed) has not been laid out. `make synth` times the present RTL of the whole block before placement. |
 | Hold at BC before placement | `make synth` reports -1.9 ps of hold slack at BC on replay-RAM data pins, before clock-tree synthesis and hold repair. |
 | Low-latency class at PHY delay 31 and 32 | `top_lowlat_d32` fails (`make test`, listed known issue). Under stream traffic from the far die, most words return a single credit, and the 63-flit replay window fills once the round trip exceeds it. A low-latency message then waits a link cycle behind a NUL word and arrives in 10 link cycles against the bound of 9 at 1/1. The case passes at PHY delays up to 30. |
 | Recovery stalls | A flit whose NAK is corrupted too waits for the replay timeout, which stalled the ports of die B for up to 280 link cycles in `top_ratio_change_replay_s2050` (`make test`). No figure of the specification bounds such a stall. The ratio-change tests report it apart from the change's own stall. |
 | Ratio-change stall attribution | The Ratio change section of the specification sets every replay recovery apart from a change's stall, NAK replays included, and counts a gap that waited on a recovery before the apply only from the apply, because the change neither causes nor shortens a recovery. An earlier version of the rule set apart only recoveries that the replay timeout ended and counted such a gap from its beginning. Under that rule 7 of 40 seeds (100 to 139) of `ratio_change_replay`, 3 of 20 of `ratio_change_replay_8_31` and 37 of 42,020 soak seeds exceeded 96 link cycles, the longest gap 374.7 link cycles, all with replays in flight. `top_ratio_change_replay_s111`, `_s112` and four cases cut down from the soak keep such seeds in `make test`. |
 | Bring-up assumptions | The quiet window assumes in-order delivery, a PHY delay of at most 32 link cycles, and held words delivered within that delay after link-up (the specification, section Bring-up). Each bring-up takes 128 link cycles longer. |
-| Sync pulse in a wrong cycle before lock | A sync pulse in a wrong link cycle while the sequencer waits for lock after a reset or a sync error makes it lock at the wrong phase until the next pulse reveals it as a sync error. Crossing transfers in that hyperperiod have no guaranteed margin (the specification, section Ratio change). Found by reading the RTL, and not simulated. |
+| Sync pulse in a wrong cycle before lock | A sync pulse in a wrong link cycle while the sequencer waits for lock after a reset or a sync error makes it lock at the wrong phase until the next pulse reveals it as a sync error. Crossing transfers in that hyperperiod have no guaranteed margin (the specification, section Ratio change). Such a pulse is a PLL fault outside the conditions of operation, which the adapter reports but cannot mask. Found by reading the RTL, and not simulated. |
 | Testbench limits | The fabric-reset loss window accepts a message that was still on the wire when the crossings stopped, and no run reaches its bound of 12 messages. A NUL is held to the seq of the next sequenced word or of a later NUL, with a skip allowed only over flits that an ack received 8 link cycles before the NUL covers (no run has needed it), and a NUL followed only by an INIT is not checked. The fabric-port probe flips each valid and ready input of both ports alone and checks the ready, valid and receive outputs, and a two-state probe sees a dependence only where it changes an output in the state at hand. CNT_TIMEOUT is exact only in runs without a retrain and in the replay-limit tests, the testbench takes every NAK's ack as valid, and a NAK that meets a bring-up replay request is reached only by `top_nak_bringup_request`. A low-latency flit body that leaves after link cycles without a new flit is held to the most lenient of its possible build cycles. Limit requests in consecutive link cycles are covered only for die A at 3/4 with a limit of 0, and the second limit retrain for die A at 7/8 with a limit of 2 and die B at 8/31 with a limit of 3. A listed known issue counts as its known failure whatever check it fails on. The error-counter comparison with the wire is skipped for a die that had a link reset in the case, because the reset clears its counters. The testbench gives each replay run the oldest NAK unanswered for at most 8 link cycles, a margin that is assumed (3 cycles were seen). The unit benches in SystemVerilog have no cycle watchdog, so a mutant that hangs one counts as a survivor after the wall-clock limit. An APB access still waiting when a link reset starts is checked in the register unit bench only, not in the block. The cover point `c_credits_out` is reached at bring-up before any credit is spent, and exhaustion is shown by `c_credits_zero_wait_*`. |
 | Checks left loose | The INIT `exp_seq` is not compared with the sender's receive state, the ack field is held only to at most the last flit sent and never moving back, the nak bit is not checked to follow only a bad CRC or a gap once per episode, and credit fields are bounded but not checked for exact amounts or prompt return. After a link reset, far-die messages freed in the last 16 link cycles before the request may be lost or kept, and the reset die's own lost run need not start at the head of its transmit queue. The incoming loss of a sync error is not anchored, and that of a fabric reset is bounded by the far wire position at the crossing stop. Null placeholders are all alike, so a duplicated placeholder beside a lost one inside an open loss window passes. CNT_NULL_DROP is exact only in the counter cases. Latency bounds are checked only in the latency, low-latency and latency-table cases, at each case's starting ratios. Inside an open loss window the model matches identical null placeholders by trying one explanation at a time, so it can report a false failure. |
 | Assertions that cannot fire here | The X checks of `mh_rf` and `mh_ram_sp` do nothing in two-state Verilator, and their range checks are built only for depths that are not a power of two, which the block does not use. |
