@@ -10,9 +10,9 @@ the clocks through scheduled lockstep crossings with no asynchronous FIFO.
 This is release 1.0. The RTL has every feature in the table below, the
 known-issues list holds no data corruption and no hang, and `.ci/run` passes
 on a clean clone. Every unit run of `make pnr` has passed, but the runs of
-mh_chan for the stream channel, mh_pack_arb, mh_rseq, mh_rstc and mh_probe
-come from earlier revisions whose logic of those units has changed since (see
-Physical layout and Known issues).
+mh_chan for the stream channel and mh_probe come from earlier revisions whose
+logic of those units has changed since (see Physical layout and Known
+issues).
 
 ```
  fabric clock (p/q)                  link clock (320 MHz)                          PHY
@@ -225,19 +225,19 @@ depth in the block. A run takes 5 to 75 minutes on four to six cores.
 | mh_chan, stream | 961c4ed | 10,632 | +535.5 | +37.5 | +933.7 | +18.4 | 0 | 0 | pass, logic changed since |
 | mh_pack_txq | eee7fa3 | 17,530 | +224.4 | +59.6 | +772.1 | +24.2 | 0 | 0 | pass, same logic as now |
 | mh_unpack_rxbuf, 64 beats | eee7fa3 | 29,136 | +791.1 | +60.1 | +1,171.5 | +25.3 | 0 | 0 | pass, same logic as now |
-| mh_pack_arb | b921e63 | 1,607 | +47.2 | +42.3 | +700.4 | +20.1 | 0 | 0 | pass, logic changed since |
+| mh_pack_arb | c4ba3fa | 1,563 | +150.0 | +48.3 | +759.3 | +22.9 | 0 | 0 | pass, present RTL |
 | mh_xing | b921e63 | 5,300 | +501.6 | +43.0 | +884.8 | +16.9 | 0 | 0 | pass, same logic, 267-bit slots |
-| mh_rseq | a4c1a33 | 966 | +1,376.3 | +15.4 | +1,814.9 | +9.1 | 0 | 0 | pass, logic changed since |
-| mh_rstc | a4c1a33 | 274 | +1,105.7 | +23.5 | +1,188.3 | +12.4 | 0 | 0 | pass, logic changed since |
+| mh_rseq | c4ba3fa | 1,041 | +553.1 | +33.3 | +945.0 | +16.8 | 0 | 0 | pass, present RTL |
+| mh_rstc | c4ba3fa | 276 | +1,077.3 | +54.0 | +1,175.2 | +27.6 | 0 | 0 | pass, present RTL |
 | mh_regs | eee7fa3 | 6,555 | +1,109.5 | +41.8 | +1,704.1 | +19.0 | 0 | 0 | pass, same logic as now |
 | mh_lctl | 961c4ed | 751 | +1,764.9 | +6.8 | +1,993.8 | +10.0 | 0 | 0 | pass, same logic as now |
 | mh_probe | 961c4ed | 1,595 | +1,399.4 | +54.6 | +1,822.6 | +22.2 | 0 | 0 | pass, logic changed since |
 
-A run marked same logic comes from an earlier revision whose RTL of that unit
+A run marked present RTL was made on the RTL of this release. A run marked
+same logic comes from an earlier revision whose RTL of that unit
 differs from the present one only in comments, assertions, formatting and
-named widths of the same value (for mh_retry and mh_pack_arb a Yosys
-equivalence check of the synthesized logic before and after the named widths
-passed). A run marked logic changed since was made before a change to that
+named widths of the same value (for mh_retry a Yosys equivalence check of
+the synthesized logic before and after the named widths passed). A run marked logic changed since was made before a change to that
 unit's logic, and the present RTL of that unit has not been laid out. The mh_xing run
 used 267-bit slots, before the transmit slot grew to 271 bits.
 
@@ -249,8 +249,7 @@ not after detailed routing. `syn/config.mk` now repairs hold to a margin of
 60 ps for mh_retry and 20 ps for the other units. The first run of mh_chan for
 the message channel, at 60 ps, stopped in clock-tree synthesis when hold
 repair reached the flow's buffer limit (RSZ-0060), and its second run, at
-20 ps, passed. The runs of mh_xing, mh_pack_arb, mh_rseq and mh_rstc came
-before the margin and used none. mh_regs passed again under the corrected
+20 ps, passed. The mh_xing run came before the margin and used none. mh_regs passed again under the corrected
 APB constraints, which hold its crossings to one link period and time its
 link-side ports in the link domain.
 
@@ -282,7 +281,7 @@ name.
 
 | Item | Reason |
 |---|---|
-| Layout of five units from earlier RTL | `make pnr` has passed all 12 unit runs, but the present logic of mh_chan for the stream channel (the null-drop restart and the probe's receive stamp), mh_pack_arb (tables and balance sized to their ranges), mh_rseq (the strobe checks against the sync pulse and the clocks' running ratio), mh_rstc (the forced reset bit) and mh_probe (the receive stamp and the idle state until armed) has not been laid out. `make synth` times the present RTL of the whole block before placement. |
+| Layout of two units from earlier RTL | `make pnr` has passed all 12 unit runs, but the present logic of mh_chan for the stream channel (the null-drop restart and the probe's receive stamp) and mh_probe (the receive stamp and the idle state until armed) has not been laid out. `make synth` times the present RTL of the whole block before placement. |
 | Hold at BC before placement | `make synth` reports -1.9 ps of hold slack at BC on replay-RAM data pins, before clock-tree synthesis and hold repair. |
 | Low-latency class at PHY delay 31 and 32 | `top_lowlat_d32` fails (`make test`, listed known issue). Under stream traffic from the far die, most words return a single credit, and the 63-flit replay window fills once the round trip exceeds it. A low-latency message then waits a link cycle behind a NUL word and arrives in 10 link cycles against the bound of 9 at 1/1. The case passes at PHY delays up to 30. |
 | Recovery stalls | A flit whose NAK is corrupted too waits for the replay timeout, which stalled the ports of die B for up to 280 link cycles in `top_ratio_change_replay_s2050` (`make test`). No figure of the specification bounds such a stall. The ratio-change tests report it apart from the change's own stall. |
