@@ -281,7 +281,7 @@ name.
 
 | Item | Reason |
 |---|---|
-| Layout of two units from earlier RTL | `make pnr` has passed all 12 unit runs, but the present logic of mh_chan for the stream channel (the null-drop restart and the probe's receive stamp) and mh_probe (the receive stamp and the idle state until armed) has not been laid out. `make synth` times the present RTL of the whole block before placement. |
+| Layout of two units from earlier RTL | `make pnr` has passed all 12 unit runs, but the present logic of mh_chan for the stream channel (the null-drop restart and the probe's receive stamp) and mh_probe (the receive stamp and the idle state until armed) has not been laid out, and the mh_xing run used 267-bit slots, four bits narrower than the present transmit slot. `make synth` times the present RTL of the whole block before placement. |
 | Hold at BC before placement | `make synth` reports -1.9 ps of hold slack at BC on replay-RAM data pins, before clock-tree synthesis and hold repair. |
 | Low-latency class at PHY delay 31 and 32 | `top_lowlat_d32` fails (`make test`, listed known issue). Under stream traffic from the far die, most words return a single credit, and the 63-flit replay window fills once the round trip exceeds it. A low-latency message then waits a link cycle behind a NUL word and arrives in 10 link cycles against the bound of 9 at 1/1. The case passes at PHY delays up to 30. |
 | Recovery stalls | A flit whose NAK is corrupted too waits for the replay timeout, which stalled the ports of die B for up to 280 link cycles in `top_ratio_change_replay_s2050` (`make test`). No figure of the specification bounds such a stall. The ratio-change tests report it apart from the change's own stall. |
