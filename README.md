@@ -134,7 +134,7 @@ of `mh_d2d`. The test plan names the test and cover point of each feature.
 | Crossing proofs with the sequencer and the ratio-change drain | `make formal` | 26 tasks at 7 ratios and through changes between 2/3 and 3/4 and between 1/2 and 1/1, in 537 s at four jobs |
 | Line, branch and cover-point coverage | `make coverage` | 99.8% of lines (1,417 of 1,420), 99.7% of branches (1,478 of 1,482), all 62 cover points of the test plan |
 | Mutants | `make mutants` | 27 of 30 killed, m16 proved equivalent by `dv/mutants/proofs/prove_m16.sh`, m12 and m28 waived with the reasons in `dv/mutants/table.tsv` |
-| Link protocol and register crossing models | `make model` | every checker decides within five minutes, and the runs that must fail do |
+| Link protocol and register crossing models | `make model` | every checker decides within five minutes (the longest in 63 s), and the runs that must fail find their failures |
 | Random soak | none, run by `dv/tests/soak.py` | four soaks and short runs on fixed seeds, 112,688 cases in all, every failure traced, with the counts and causes in the test plan |
 
 Mutants m19 and m20 are not in the table. The line of m19 went when the
