@@ -9,10 +9,9 @@ the clocks through scheduled lockstep crossings with no asynchronous FIFO.
 
 This is release 1.0. The RTL has every feature in the table below, the
 known-issues list holds no data corruption and no hang, and `.ci/run` passes
-on a clean clone. Every unit run of `make pnr` has passed, but the runs of
-mh_chan for the stream channel and mh_probe come from earlier revisions whose
-logic of those units has changed since (see Physical layout and Known
-issues).
+on a clean clone. Every unit run of `make pnr` has passed, but the run of
+mh_chan for the stream channel comes from an earlier revision whose logic of
+that unit has changed since (see Physical layout and Known issues).
 
 ```
  fabric clock (p/q)                  link clock (320 MHz)                          PHY
@@ -231,13 +230,14 @@ depth in the block. A run takes 5 to 75 minutes on four to six cores.
 | mh_rstc | c4ba3fa | 276 | +1,077.3 | +54.0 | +1,175.2 | +27.6 | 0 | 0 | pass, present RTL |
 | mh_regs | eee7fa3 | 6,555 | +1,109.5 | +41.8 | +1,704.1 | +19.0 | 0 | 0 | pass, same logic as now |
 | mh_lctl | 961c4ed | 751 | +1,764.9 | +6.8 | +1,993.8 | +10.0 | 0 | 0 | pass, same logic as now |
-| mh_probe | 961c4ed | 1,595 | +1,399.4 | +54.6 | +1,822.6 | +22.2 | 0 | 0 | pass, logic changed since |
+| mh_probe | c4ba3fa | 1,492 | +1,293.8 | +46.5 | +1,782.1 | +23.8 | 0 | 0 | pass, present RTL |
 
 A run marked present RTL was made on the RTL of this release. A run marked
 same logic comes from an earlier revision whose RTL of that unit
 differs from the present one only in comments, assertions, formatting and
-named widths of the same value (for mh_retry a Yosys equivalence check of
-the synthesized logic before and after the named widths passed). A run marked logic changed since was made before a change to that
+named widths of the same value (for mh_retry and mh_pack_arb a Yosys
+equivalence check of the synthesized logic before and after the named widths
+passed). A run marked logic changed since was made before a change to that
 unit's logic, and the present RTL of that unit has not been laid out. The mh_xing run
 used 267-bit slots, before the transmit slot grew to 271 bits.
 
@@ -281,7 +281,7 @@ name.
 
 | Item | Reason |
 |---|---|
-| Layout of two units from earlier RTL | `make pnr` has passed all 12 unit runs, but the present logic of mh_chan for the stream channel (the null-drop restart and the probe's receive stamp) and mh_probe (the receive stamp and the idle state until armed) has not been laid out, and the mh_xing run used 267-bit slots, four bits narrower than the present transmit slot. `make synth` times the present RTL of the whole block before placement. |
+| Layout of one unit from earlier RTL | `make pnr` has passed all 12 unit runs, but the present logic of mh_chan for the stream channel (the null-drop restart and the probe's receive stamp in the transmit slot) has not been laid out, and the mh_xing run used 267-bit slots, four bits narrower than the present transmit slot. The message-channel run of the same module passed on logic equal to the present RTL. `make synth` times the present RTL of the whole block before placement. |
 | Hold at BC before placement | `make synth` reports -1.9 ps of hold slack at BC on replay-RAM data pins, before clock-tree synthesis and hold repair. |
 | Low-latency class at PHY delay 31 and 32 | `top_lowlat_d32` fails (`make test`, listed known issue). Under stream traffic from the far die, most words return a single credit, and the 63-flit replay window fills once the round trip exceeds it. A low-latency message then waits a link cycle behind a NUL word and arrives in 10 link cycles against the bound of 9 at 1/1. The case passes at PHY delays up to 30. |
 | Recovery stalls | A flit whose NAK is corrupted too waits for the replay timeout, which stalled the ports of die B for up to 280 link cycles in `top_ratio_change_replay_s2050` (`make test`). No figure of the specification bounds such a stall. The ratio-change tests report it apart from the change's own stall. |
