@@ -5,7 +5,14 @@ current_design $design
 
 # The flow takes the period for abc from the first clk_period line
 set clk_period 3125
-set apb_period 10000
+
+# The APB clock is timed at its highest frequency, 200 MHz
+set apb_period 5000
+
+# Edge offset allowed between the link and fabric clock pins, 25 ps of skew
+# and 15 ps of jitter, and the period jitter of each PLL clock
+set xing_uncertainty 40
+set pll_jitter 15
 
 # Clocks of the block and of each unit, by port name
 proc clock_on { name period port } {
@@ -32,15 +39,29 @@ if { [llength [all_clocks]] == 0 } {
   create_clock -name lnk_clk -period $clk_period
 }
 
-# Bound the APB crossings to one link period
+# Charge the skew and jitter to every path between the PLL clocks in both
+# directions, setup and hold. Within one clock, hold compares launch and capture
+# on the same edge, where jitter cancels, so only setup takes the jitter there.
+set pll_clocks [get_clocks -quiet {lnk_clk fab_clk}]
+if { [llength $pll_clocks] > 0 } {
+  set_clock_uncertainty -setup $pll_jitter $pll_clocks
+  set_clock_uncertainty -hold 0 $pll_clocks
+}
+if { [llength $pll_clocks] == 2 } {
+  set_clock_uncertainty -from [get_clocks lnk_clk] -to [get_clocks fab_clk] $xing_uncertainty
+  set_clock_uncertainty -from [get_clocks fab_clk] -to [get_clocks lnk_clk] $xing_uncertainty
+}
+
+# Bound the APB crossings
 # The APB clock is unrelated to the PLL, so paths between it and the PLL clocks
-# have no hold relation and are cut for hold. Setup is held to one link period,
-# which is shorter than the synchronizer delay that the toggle handshake leaves
-# before the far side samples the request or response fields.
+# have no hold relation and are cut for hold. Setup is held to the shorter of
+# one link period and two APB periods. Each side samples the request or
+# response fields three of its own edges after the toggle reaches its
+# synchronizer, so two periods of the sampling clock always pass first.
+set apb_xing_bound [expr {min($clk_period, 2 * $apb_period)}]
 if { [llength [get_clocks -quiet apb_clk]] > 0 } {
-  set pll_clocks [get_clocks -quiet {lnk_clk fab_clk}]
-  set_max_delay -ignore_clock_latency -from [get_clocks apb_clk] -to $pll_clocks $clk_period
-  set_max_delay -ignore_clock_latency -from $pll_clocks -to [get_clocks apb_clk] $clk_period
+  set_max_delay -ignore_clock_latency -from [get_clocks apb_clk] -to $pll_clocks $apb_xing_bound
+  set_max_delay -ignore_clock_latency -from $pll_clocks -to [get_clocks apb_clk] $apb_xing_bound
   set_false_path -hold -from [get_clocks apb_clk] -to $pll_clocks
   set_false_path -hold -from $pll_clocks -to [get_clocks apb_clk]
 }
