@@ -38,11 +38,21 @@ Clock domains
      - ``i_fab_clk``, p/q of the link clock
      - The message port and the AXI4-Stream port
    * - APB
-     - ``i_apb_clk``, unrelated
+     - ``i_apb_clk``, unrelated, at most 200 MHz
      - The APB4 slave front end
 
 The link and fabric clocks come from one PLL and are ratioed-synchronous. The
 APB clock is asynchronous to both.
+
+The crossings rest on static timing between the link and fabric clocks, so
+the two clock pins must stay close. Each fabric edge may be offset from the
+link edge that it should meet by up to 40 ps in either direction, of which
+up to 25 ps is static skew between ``i_lnk_clk`` and ``i_fab_clk`` and the
+rest jitter. The period jitter of each clock must stay within 15 ps. The
+timing constraints charge the 40 ps to every path between the two clocks, for
+setup and hold, and the 15 ps to setup within each clock. The APB clock may
+run at any frequency up to 200 MHz, at which its logic and the register
+crossing are timed.
 
 .. code-block:: text
 
@@ -784,15 +794,18 @@ resends the flits, unless the bring-up is fresh and discards them. CNT_REPLAY
 counts the replay that reached the limit, and CNT_REPLAYED_FLIT counts none of
 its words. The bring-up replay is counted in both like any other replay.
 
-A side that starts a limit replay in link cycle c is still active in cycle
-c + 1 and leaves the active state at the end of it, when ``o_phy_link_en``
-falls. A NAK checked in cycle c + 1 that finds flits to resend starts a second
+A side whose NAK or timeout triggers a limit replay in link cycle c is still
+active in cycle c + 1, in which it builds the replay's NUL, and leaves the
+active state at the end of it, when ``o_phy_link_en`` falls. A NAK checked in cycle c + 1 that finds flits to resend starts a second
 replay, which puts no word on the wire. A timeout cannot start it, because the
 timer is held at zero from the first trigger. In that case CNT_NAK_RCVD counts
 the NAK, CNT_REPLAY counts both replays, CNT_TIMEOUT counts the first one if
 the timeout started it, and CNT_REPLAYED_FLIT counts no word of either.
 CNT_REPLAY_LIMIT and CNT_RETRAIN count one, and ERR_STATUS.REPLAY_LIMIT is set
 once, because both requests lead to the same retrain.
+
+A NAK or timeout acted on in the last active cycle starts a replay that puts no
+word on the wire and is counted like any other.
 
 A NAK episode starts with a bad CRC or a gap while the link is active. It ends
 on a good NUL or sequenced flit whose seq equals exp, at a clean-up, or when the
@@ -836,12 +849,14 @@ waits for ``i_phy_link_up``. It then sends INIT words until it is active.
 Words received while ``i_phy_link_up`` is low are ignored.
 
 #. Each side sends INIT with its fresh flag and cleaned = 0.
-#. For BRINGUP_QUIET link cycles after it enters INIT, a side ignores
-   every received word. CRC errors and reserved formats are still reported.
+#. For its first BRINGUP_QUIET link cycles in INIT, a side ignores every
+   word that it checks. CRC errors and reserved formats are still reported.
 #. On the first good INIT after the quiet window, a side decides whether the
    bring-up is fresh. It is fresh when either INIT so far carries fresh = 1
-   (its own or the far side's). A fresh bring-up cleans up at once (see
-   below). The side then sends INIT with cleaned = 1 and its exp_seq.
+   (its own or the far side's). The side enters CLEANED in the next link
+   cycle, in which a fresh bring-up cleans up (see below). It sends INIT with
+   cleaned = 1 and its exp_seq from that cycle, or after a clean-up from the
+   cycle after it.
 #. A side that has cleaned up becomes active on a good INIT with cleaned = 1,
    or on any good NUL or sequenced flit, because the far side sends those only
    when it is active. Before its own clean-up it ignores them.
@@ -1259,8 +1274,9 @@ boundary after the link side has seen the reset end.
 After any restart of the crossings, a side that spends a local credit starts
 with none, and the side that owns the buffer advertises its real free space.
 A port that is in reset, or whose link-side logic is in reset, never accepts a
-transfer. A link-domain reset therefore takes effect in two steps. A request
-of any length, even one link cycle, is latched. The adapter first stops the
+transfer. A link-domain reset therefore takes effect in two steps. Once the
+first reset after power-up has ended, a request of any length, even one link
+cycle, is latched. The adapter first stops the
 fabric side of the crossings and then resets the link logic, at most
 floor(2q/p) + 4 link edges after the first edge that samples ``i_lnk_rst_n``
 low (12 at 1/4, 6 at 7/8 and 1/1). If the link logic has not seen the fabric
@@ -1271,11 +1287,17 @@ reset anyway, because the fabric side has stopped by that edge at the ratio on
 until the link logic enters reset, and those messages are lost with the
 transmit queues. The fabric clock must run while ``i_lnk_rst_n`` is low.
 
+At power-up the reset controller's stop wait and reset count start from
+unknown values, so a short first request can end the link reset early. Hold
+``i_lnk_rst_n`` low for at least 16 link cycles at power-up, with the fabric
+clock running. That fills the stop wait of at most 12 link edges and the 4
+reset cycles at every ratio. The rules above for a request of any length hold
+from the end of that first reset on.
+
 From the first link edge that samples ``i_lnk_rst_n`` low until the link logic
 leaves reset, ``o_phy_tx_valid``, ``o_phy_link_en``, ``o_irq`` and
 ``o_ratio_load`` are low, and ``o_ratio_p`` and ``o_ratio_q`` are zero. This
-holds at power-up, before any other link-domain flop has been reset, and for a
-request of any length. It adds no cycle to normal operation. The fabric ports'
+holds at power-up too, before any other link-domain flop has been reset. It adds no cycle to normal operation. The fabric ports'
 ready and valid outputs are low in every cycle in which ``i_fab_rst_n`` is low,
 and ``o_apb_pready`` and ``o_apb_pslverr`` are low from the first APB edge that
 samples ``i_apb_rst_n`` low.
@@ -1298,7 +1320,7 @@ After a reset of either domain, the register crossing stays closed until the
 other domain has echoed six flips of a flush bit, so no request from before the
 reset is ever executed. An access that starts after the register file's link
 reset has ended never ends with PSLVERR. It waits at most 28 link cycles plus
-28 APB cycles while the APB period is above a fifth of the link period.
+28 APB cycles.
 
 From the first link edge that samples ``i_lnk_rst_n`` low, the register file
 performs no access and holds its acknowledge. An access that meets a link reset
@@ -1747,7 +1769,8 @@ reset value in the C header ``sw/mh_d2d_regs.h``.
      - CNT_REPLAYED_FLIT
      - RW
      - 0
-     - Replayed words
+     - Flits resent from the replay buffer, without the NUL that starts each
+       replay
    * - 0x114
      - CNT_TIMEOUT
      - [31:0]

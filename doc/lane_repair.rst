@@ -40,11 +40,13 @@ Clock domains
      - Transmitter, lane aligners, receiver, training state machine,
        register file
    * - APB
-     - ``i_apb_clk``, unrelated
+     - ``i_apb_clk``, unrelated, at most 200 MHz
      - The APB4 slave front end
 
 The PHY presents received lane words already retimed to the link clock, so
-everything but the APB front end runs on the link clock.
+everything but the APB front end runs on the link clock. The APB clock may
+run at any frequency up to 200 MHz, at which its logic and the register
+crossing are timed.
 
 .. code-block:: text
 
@@ -585,9 +587,11 @@ expects the next one exactly 8 words later. The lane is locked once the
 marker has appeared at one slip in LOCK_FRAMES consecutive frames, each with
 all three info-word CRCs good. A missing marker or a bad info CRC before
 lock restarts the hunt at the next slip. A locked lane keeps its slip for the
-rest of the attempt and never relocks. With a clean signal a lane tries each
-slip for one frame, so it locks within 36 frames of the start of its hunt,
-unless a marker pattern at a wrong slip costs it one more frame.
+rest of the attempt and never relocks. A lane spends FRAME_WORDS + 2 link
+cycles at each slip, because its marker flag settles for two cycles after a
+slip, so with a clean signal it locks within 341 link cycles (43 frames) of
+the start of its hunt, unless a marker pattern at a wrong slip costs it one
+more frame.
 
 At lock the lane records its marker phase, the value (0 to 7) of the
 receiver's free-running 3-bit word counter in the cycle in which its marker
@@ -746,8 +750,9 @@ and the unselected lanes are off with data 0. Transmit data mode lasts until
 the attempt ends. STATUS.TX_DATA shows it.
 
 A READY receiver takes SOD when at least SOD_VOTES of its 16 selected lanes
-show SOD_WORD in the same deskewed word. ``o_rx_valid`` is high from the next
-word on, in every cycle until the attempt ends, and the first valid word is
+show SOD_WORD in the same deskewed word. It takes SOD in the link cycle after
+that word, the cycle before ``o_rx_valid`` rises. SOD wins a tie with the
+timeout in that cycle. ``o_rx_valid`` is high from the next word on, in every cycle until the attempt ends, and the first valid word is
 the far link layer's first word. This is receive data mode, which
 STATUS.RX_DATA and the state DATA show. In data mode every word is carried,
 with no framing, scrambling or gap.
@@ -974,8 +979,11 @@ STATUS.STATE unless it reaches the register file more than TX_OFF_CYCLES
 link cycles after the reset, as it can with a slow APB clock.
 
 An APB reset sets the register file to its reset values through a
-synchronizer into the link domain. Training is not disturbed, and the
-default configuration takes effect as set out in Configuration writes. An
+synchronizer into the link domain. The register file leaves the APB reset at
+most 24 APB cycles plus 28 link cycles after the first APB edge that samples
+``i_apb_rst_n`` high, and events before then are not counted. Training is not
+disturbed, and the default configuration takes effect as set out in
+Configuration writes. An
 access cut short by an APB reset may or may not have been performed. An
 access that starts in the first APB cycle after the APB reset ends waits with
 PREADY low until the register file has left reset, and then completes
