@@ -11,7 +11,7 @@ set apb_period 5000
 
 # Edge offset allowed between the link and fabric clock pins, 25 ps of skew
 # and 15 ps of jitter, and the period jitter of each PLL clock
-set xing_uncertainty 40
+set xing_offset 40
 set pll_jitter 15
 
 # Clocks of the block and of each unit, by port name
@@ -39,17 +39,22 @@ if { [llength [all_clocks]] == 0 } {
   create_clock -name lnk_clk -period $clk_period
 }
 
-# Charge the skew and jitter to every path between the PLL clocks in both
-# directions, setup and hold. Within one clock, hold compares launch and capture
-# on the same edge, where jitter cancels, so only setup takes the jitter there.
+# Charge the edge offset to every path between the PLL clocks in both
+# directions. Setup between them also takes one period of jitter, because the
+# capture edge meets a link edge one period after the launch. Within one clock,
+# hold compares launch and capture on the same edge, where jitter cancels, so
+# only setup takes the jitter there.
 set pll_clocks [get_clocks -quiet {lnk_clk fab_clk}]
 if { [llength $pll_clocks] > 0 } {
   set_clock_uncertainty -setup $pll_jitter $pll_clocks
   set_clock_uncertainty -hold 0 $pll_clocks
 }
 if { [llength $pll_clocks] == 2 } {
-  set_clock_uncertainty -from [get_clocks lnk_clk] -to [get_clocks fab_clk] $xing_uncertainty
-  set_clock_uncertainty -from [get_clocks fab_clk] -to [get_clocks lnk_clk] $xing_uncertainty
+  foreach {from to} {lnk_clk fab_clk fab_clk lnk_clk} {
+    set_clock_uncertainty -setup -from [get_clocks $from] -to [get_clocks $to] \
+      [expr {$xing_offset + $pll_jitter}]
+    set_clock_uncertainty -hold -from [get_clocks $from] -to [get_clocks $to] $xing_offset
+  }
 }
 
 # Bound the APB crossings
