@@ -606,6 +606,11 @@ module mh_regs_file
     end
   end
 
+  // Keep the message field of REM_CRED below the stream field
+  if (RCRED_BITS > PAIR_FIELD) begin : g_rem_cred_check
+    $error("RCRED_BITS must not exceed PAIR_FIELD");
+  end
+
 `ifndef SYNTHESIS
   // One access at a time, executed once
   a_exec_once :

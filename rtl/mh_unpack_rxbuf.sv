@@ -4,8 +4,8 @@ module mh_unpack_rxbuf
   import mh_pkg::*;
 #(
     parameter  int unsigned KIND      = CH_MSG,
-    // A power of two and a multiple of eight. The block keeps the default, and a layout
-    // run of this unit alone may take a smaller one.
+    // A power of two from 16 up to RX_BUF_BEATS. The block keeps the default, and a
+    // layout run of this unit alone may take a smaller one.
     parameter  int unsigned BEATS     = RX_BUF_BEATS,
     localparam int unsigned SLOT_BITS = $clog2(FLIT_SLOTS + 1)
 ) (
@@ -256,6 +256,14 @@ module mh_unpack_rxbuf
   // Report the clean-up
   assign o_clean_free = RCRED_BITS'(CREDITS) - messages_r;
   assign o_lost_msg   = i_clean & (fill_r != complete_r);
+
+  // Check the sizes
+  if (BEATS < 2 * BANKS || (BEATS & (BEATS - 1)) != 0) begin : g_beats_check
+    $error("BEATS must be a power of two and at least 16");
+  end
+  if (CREDITS > RX_CREDITS) begin : g_credits_check
+    $error("BEATS must not exceed RX_BUF_BEATS, because the counts are RCRED_BITS wide");
+  end
 
 `ifndef SYNTHESIS
   // Widths of the sums checked below

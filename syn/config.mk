@@ -26,7 +26,7 @@ export SYNTH_ARGS = -noabc
 # Unit parameters as the block sets them. A crossing alone is run with the
 # 271-bit mh_tx_slot_t, the wider of its two slots (mh_rx_slot_t has 267 bits),
 # and KIND 0 is the message channel, 1 the stream.
-# RXBUF_BEATS reduces the receive buffer of a unit run below the block's 128.
+# RXBUF_BEATS reduces the receive buffer of a unit run below the block's RX_BUF_BEATS.
 KIND ?= 0
 ifeq ($(DESIGN_NAME),mh_xing)
 export VERILOG_TOP_PARAMS = WIDTH 271

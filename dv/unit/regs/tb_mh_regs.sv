@@ -886,11 +886,11 @@ module tb_mh_regs;
     act_q       = 6'd8;
     tx_lat      = 2'd2;
     rx_lat      = 2'd1;
-    rem_cred    = {6'd17, 6'd32};
+    rem_cred    = {7'd17, 7'd64};
     expect_read(STATUS, 32'h0000_0033, '1);
     expect_read(RATIO_ACTIVE, 32'h0000_0807, '1);
     expect_read(XING_LAT, 32'h0000_0102, '1);
-    expect_read(REM_CRED, 32'h0000_1120, '1);
+    expect_read(REM_CRED, 32'h0000_1140, '1);
 
     // Invert the single-bit inputs so that each bit is seen at both levels
     @(negedge lnk_clk);
