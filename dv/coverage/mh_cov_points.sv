@@ -39,8 +39,8 @@ module mh_cov_top (
     input logic [2:0] i_ll_class,
     input logic [5:0] i_act_p,
     input logic [5:0] i_act_q,
-    input logic [5:0] i_rem_cred_msg,
-    input logic [5:0] i_rem_cred_str,
+    input logic [6:0] i_rem_cred_msg,
+    input logic [6:0] i_rem_cred_str,
     input logic       i_replayed_flit,
     input logic       i_crc_err,
     input logic [1:0] i_open_msg
