@@ -93,6 +93,7 @@ module mh_lane_rx
   logic frame_sync_nxt;
   logic frame_sync_r;
   logic frame_end;
+  logic [TEST_FRAMES_BITS-1:0] test_frames_r;
   logic [TEST_FRAMES_BITS-1:0] test_left_r;
   logic count;
   logic eval_start;
@@ -291,12 +292,22 @@ module mh_lane_rx
 
   assign eval_start = step_r == STEP_SETTLE && settle_r == COUNT_SETTLE_CYCLES;
 
+  // Sample the test length for the attempt. The register follows TEST_FRAMES until the
+  // attempt starts, so it keeps the value of the cycle in which the timeout is loaded.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      test_frames_r <= TEST_FRAMES_DEFAULT;
+    end else if (!i_attempt) begin
+      test_frames_r <= i_test_frames;
+    end
+  end
+
   // Count the test frames
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       test_left_r <= '0;
     end else if (step_r == STEP_REFILL) begin
-      test_left_r <= i_test_frames - TEST_FRAMES_BITS'(1);
+      test_left_r <= test_frames_r - TEST_FRAMES_BITS'(1);
     end else if (step_r == STEP_TEST && frame_end) begin
       test_left_r <= test_left_r - TEST_FRAMES_BITS'(1);
     end
@@ -500,6 +511,8 @@ module mh_lane_rx
   assign o_rx_data = WORD_BITS'(rx_data_r);
 
 `ifndef SYNTHESIS
+  logic [TEST_FRAMES_BITS-1:0] test_frames_run_r;
+
   // Data mode follows SOD within the attempt
   a_valid_in_attempt :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rx_valid |-> $past(i_attempt));
@@ -535,7 +548,7 @@ module mh_lane_rx
   // Steps stay in order
   a_test_frames_set :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      step_r == STEP_REFILL |-> i_test_frames != '0);
+      step_r == STEP_REFILL |-> test_frames_r != '0);
 
   a_window_locked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (window & ~locked_now) == '0);
@@ -567,6 +580,25 @@ module mh_lane_rx
         lane_errors[l]
     ));
   end
+
+  // Count the frames of the running test
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || step_r != STEP_TEST) begin
+      test_frames_run_r <= '0;
+    end else if (frame_end) begin
+      test_frames_run_r <= test_frames_run_r + TEST_FRAMES_BITS'(1);
+    end
+  end
+
+  // The test runs the length sampled at the attempt start
+  a_test_length :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      step_r == STEP_TEST && step_nxt != STEP_TEST |->
+      test_frames_run_r + TEST_FRAMES_BITS'(1) == test_frames_r);
+
+  // The sampled length holds through the attempt
+  a_test_frames_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_attempt |=> $stable(test_frames_r));
 `endif
 
 endmodule

@@ -365,6 +365,11 @@ module mh_lane_train
   a_end_from_attempt :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_event_fail || o_event_end |-> state_r == TRAIN_OFF && off_count_r == '0);
+
+  // The timeout loaded at the attempt start only counts down through the attempt
+  a_timer_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    in_attempt |-> timer_nxt == timer_r || timer_nxt == timer_r - 1'b1);
 `endif
 
 endmodule
