@@ -242,9 +242,21 @@ bool check_remote_credits(Bench &bench, int die) {
   uint32_t msg = (value & MH_REM_CRED_MSG_MASK) >> MH_REM_CRED_MSG_SHIFT;
   uint32_t str = (value & MH_REM_CRED_STR_MASK) >> MH_REM_CRED_STR_SHIFT;
   printf("  %s remote credits %u and %u when idle\n", die_name(die).c_str(), msg, str);
-  if (msg != uint32_t(mh::kRxCredits) || str != uint32_t(mh::kRxCredits)) {
-    bench.fail(die_name(die) + " remote credits " + std::to_string(msg) + " and " +
-               std::to_string(str) + " when idle, expected RX_CREDITS on both");
+
+  // Check that the header's fields hold RX_CREDITS, since a narrow mask would hide the top bit
+  uint32_t full = uint32_t(mh::kRxCredits);
+  if (((full << MH_REM_CRED_MSG_SHIFT) & ~MH_REM_CRED_MSG_MASK) != 0 ||
+      ((full << MH_REM_CRED_STR_SHIFT) & ~MH_REM_CRED_STR_MASK) != 0) {
+    bench.fail("REM_CRED fields of the register header cannot hold RX_CREDITS (" +
+               std::to_string(full) + ")");
+    return false;
+  }
+
+  // Compare the whole word, so that reserved bits must read zero
+  uint32_t want = full << MH_REM_CRED_MSG_SHIFT | full << MH_REM_CRED_STR_SHIFT;
+  if (value != want) {
+    bench.fail(die_name(die) + " REM_CRED is " + hex(value) + " when idle, expected " + hex(want) +
+               " (RX_CREDITS on both channels)");
     return false;
   }
   return true;
