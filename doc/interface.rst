@@ -86,10 +86,10 @@ specification refers to them by name.
      - Messages per channel in the link-side transmit queue (TXQ_BEATS = 32
        beats), one credit per message whatever its length
    * - RX_BUF_BEATS
-     - 128
+     - 256
      - Beats per channel in the link-side receive buffer
    * - RX_CREDITS
-     - 32
+     - 64
      - Remote credits per channel, one per message of up to four beats
    * - RXO_MSGS
      - 8
@@ -110,8 +110,9 @@ specification refers to them by name.
        drop
    * - PHY delay D
      - 0 to 32
-     - Link cycles, the range for which correctness is specified. Full rate
-       at 7/8 on both channels holds up to D = 12 (see Data path timing).
+     - Link cycles, the range for which correctness is specified. At 7/8
+       with both channels saturated, every payload slot carries data up to
+       D = 28, and at least 97% of them up to D = 29 (see Data path timing).
 
 
 Ports
@@ -1102,10 +1103,11 @@ and 8T + 2T_fabB) with at least one link period to spare. Repeated
 uncontended messages at one ratio pair and one sync phase see identical
 latency, because every step is a fixed schedule.
 
-Full rate at 7/8 on both channels needs a credit loop of about 2D + 12 link
-cycles to be covered by RX_CREDITS, which limits it to the PHY delays given in
-Sizes and limits. Beyond them the adapter still delivers everything, at a
-lower rate.
+Full rate at 7/8 on both channels needs RX_CREDITS to cover a credit loop of
+about 2D + 12 link cycles, and the 63-flit replay window to cover an
+acknowledgement round trip of about 2D + 9. The window is the tighter limit,
+and it sets the PHY delays given in Sizes and limits. Beyond them the adapter
+still delivers everything, at a lower rate.
 
 
 Arbitration
@@ -1575,14 +1577,14 @@ reset value in the C header ``sw/mh_d2d_regs.h``.
      - Worst-case receive crossing latency in link cycles
    * - 0x038
      - REM_CRED
-     - [5:0]
+     - [6:0]
      - MSG
      - RO
      - 0
      - Remote credits of the message channel, in messages
    * -
      -
-     - [13:8]
+     - [14:8]
      - STR
      - RO
      - 0
