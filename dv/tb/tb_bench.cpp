@@ -1110,6 +1110,7 @@ void Bench::post_fabric(int d) {
       s.accept = entry.accept_time;
       s.beats = entry.msg.len + 1;
       s.visible = rp.visible;
+      s.taken = now_;
       s.latency = rp.visible - entry.accept_time - Rat(cfg_.delay);
       s.low_latency = ch == mh::kChMsg && tx[1 - d][ch].cfg.ll_class >= 0 &&
                       int(entry.msg.data[0] & 7) == tx[1 - d][ch].cfg.ll_class;
@@ -1141,7 +1142,12 @@ void Bench::post_fabric(int d) {
 
     // Offer the next message and set ready
     drive_tx(d, ch);
-    rp.ready = !rp.cfg.blocked && uniform() < rp.cfg.ready_rate;
+    // Hold ready low for hold_length fabric edges of every hold_period. The random draw comes
+    // first to keep the draws of cases without holds unchanged.
+    bool held = rp.cfg.hold_period > 0 &&
+                (fabric_edges[d] + uint64_t(rp.cfg.hold_offset)) % uint64_t(rp.cfg.hold_period) <
+                    uint64_t(rp.cfg.hold_length);
+    rp.ready = !rp.cfg.blocked && uniform() < rp.cfg.ready_rate && !held;
     if (ch == mh::kChMsg) {
       t.i_msg_rx_ready = rp.ready;
     } else {
@@ -1430,6 +1436,7 @@ bool Bench::drain(uint64_t limit) {
     for (int ch = 0; ch < mh::kChannels; ch++) {
       rx[d][ch].cfg.blocked = false;
       rx[d][ch].cfg.ready_rate = 1.0;
+      rx[d][ch].cfg.hold_period = 0;
     }
   }
   last_progress = link_edge_;

@@ -81,6 +81,9 @@ struct TxSettings {
 struct RxSettings {
   double ready_rate = 1.0;
   bool blocked = false;
+  int hold_period = 0;
+  int hold_length = 0;
+  int hold_offset = 0;
 };
 
 // Transmit generator state of one port
@@ -146,6 +149,7 @@ struct LatencySample {
   uint64_t id = 0;
   Rat accept;
   Rat visible;
+  Rat taken;
   Rat latency;
   bool low_latency = false;
   bool queued = false;

@@ -396,16 +396,22 @@ bool test_lowlat(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
     return false;
   }
 
-  // Keep one message length and a ready consumer, so that every wait comes from the adapter
+  // Keep one message length and a consumer that is ready outside its timed holds, so that every
+  // wait at the port is known from the transfer times
   for (int d = 0; d < kDies; d++) {
     const TxSettings &msg = bench.tx[d][mh::kChMsg].cfg;
+    const RxSettings &sink = bench.rx[d][mh::kChMsg].cfg;
     if (msg.enabled && msg.len_min != msg.len_max) {
       bench.fail("the low-latency test needs one message length (msg.len = n-n)");
       return false;
     }
-    if (bench.rx[d][mh::kChMsg].cfg.ready_rate < 1.0) {
-      bench.fail("the low-latency test needs the message consumers always ready");
+    if (sink.ready_rate < 1.0) {
+      bench.fail("the low-latency test needs the message consumers ready outside their holds");
       return false;
+    }
+    if (sink.hold_period > 0 && sink.hold_length > 0) {
+      printf("  die %s message consumer not ready for %d of every %d fabric edges\n",
+             kDieName[d], sink.hold_length, sink.hold_period);
     }
   }
 
@@ -530,17 +536,15 @@ bool test_lowlat(const CaseFile &cf, const BenchConfig &cfg, Bench &bench) {
     const LatencySample &s = bench.latencies[i];
     if (!s.low_latency) continue;
     int receiver = s.die, sender = 1 - receiver;
-    Rat fabric_period(cfg.q[receiver], cfg.p[receiver]);
     Rat expected = uncontended[ref_key(receiver, mh::rat_mod(s.accept, period))];
     Rat due = s.accept + Rat(cfg.delay) + expected;
 
-    // Count the earlier messages taken after the low-latency one was due, with the consumer
-    // always ready, so each was taken one fabric period after it became valid
+    // Count the earlier messages taken after the low-latency one was due
     size_t ahead = 0;
     for (size_t j = i; j-- > first;) {
       const LatencySample &m = bench.latencies[j];
       if (m.die != receiver || m.channel != mh::kChMsg) continue;
-      if (!(due < m.visible + fabric_period)) break;
+      if (!(due < m.taken)) break;
       ahead++;
     }
 

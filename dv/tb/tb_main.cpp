@@ -89,6 +89,14 @@ bool apply_traffic(const CaseFile &cf, Bench &bench) {
         tx.ll_rate = CaseFile::parse_number(v);
       } else if (field == "ready") {
         rx.ready_rate = CaseFile::parse_number(v);
+      } else if (field == "hold") {
+        // Read "period length [offset]" in fabric edges
+        int fields = sscanf(v.c_str(), "%d %d %d", &rx.hold_period, &rx.hold_length,
+                            &rx.hold_offset);
+        if (fields < 2 || rx.hold_period <= 0 || rx.hold_length < 0 ||
+            rx.hold_length >= rx.hold_period || rx.hold_offset < 0) {
+          return false;
+        }
       } else {
         printf("unknown case key %s\n", item.first.c_str());
         return false;
@@ -1036,7 +1044,8 @@ int main(int argc, char **argv) {
       "corrupt_run_a", "corrupt_run_b", "corrupt_both_after", "bringup_corrupt_replays",
       "min_stall_bodies", "min_credit_stops", "expect_held", "corrupt_cleaned_a",
       "corrupt_cleaned_b", "expect_nak_under_request"};
-  static const char *kPortFields[] = {"rate", "len", "sparse", "null", "last", "ll_rate", "ready"};
+  static const char *kPortFields[] = {"rate", "len", "sparse", "null", "last", "ll_rate", "ready",
+                                      "hold"};
   for (const auto &item : cf.items) {
     // Take a dotted key only as a port setting, so that a misspelt port is not skipped
     bool known = false;
