@@ -146,7 +146,7 @@ Arbitration
        phase
      - ``top_lowlat_exact_1to1``, ``top_lowlat_exact_7_8``,
        ``top_lowlat_exact_8_31``, ``top_lowlat_exact_31_32_8_31``,
-       ``top_lowlat_d32`` (known issue)
+       ``top_lowlat_d29``, ``top_lowlat_d32`` (known issue)
      - ``c_low_latency_pass``
    * - Low-latency message behind earlier messages of its channel
      - ``top_lowlat_behind_7_8``, ``top_lowlat_behind_heavy_1to1``
@@ -154,7 +154,8 @@ Arbitration
    * - Low-latency priority across remote-credit stops and link cycles
        without a new flit
      - ``top_lowlat_credit_stop_1to1``, ``top_lowlat_credit_stop_7_8``,
-       ``top_lowlat_stall_1to1``, ``top_lowlat_stall_7_8``
+       ``top_lowlat_stall_1to1``, ``top_lowlat_stall_7_8``,
+       ``top_lowlat_window_stop_7_8`` (known issue)
      - ``c_low_latency_pass``
 
 A four-beat port at 1/1 supplies at most four beats a link cycle, so the
@@ -183,8 +184,9 @@ receiving die at or after the second link edge after that write. A
 low-latency message of the loaded window with latency L and uncontended
 latency U at its phase must then have L = U when no earlier message of its
 channel was taken at the receiving port after the message's uncontended time
-(accept + D + U). The message consumers are always ready, so a message valid
-after fabric edge E is taken at E + T_fabB.
+(accept + D + U). The test counts the messages taken ahead of a low-latency
+one from the fabric edge at which the receiving port took each message, so a
+port that holds ready low is allowed for.
 
 A low-latency message behind earlier messages of its channel is held to no
 latency figure. Instead the tests follow each transmit queue from the messages
@@ -209,6 +211,11 @@ when fewer messages than ``min_lowlat`` (no earlier message at the port) or
 ``min_behind`` (at least one) were seen, and the ``top_lowlat_credit_stop_*``
 and ``top_lowlat_stall_*`` cases also fail when fewer bodies than
 ``min_credit_stops`` or ``min_stall_bodies`` met a credit stop or a held body.
+With 64 remote credits the credit loop at PHY delay 20 no longer runs out on
+its own, so in the ``top_lowlat_credit_stop_*`` cases each receiving message
+port holds ready low for 70 of every 400 fabric edges, and the far sender runs
+out of credits while no credit comes back. ``top_lowlat_window_stop_7_8`` runs
+at PHY delay 32, where the replay window fills as well.
 
 At 8/31 on both dies, a message one flit late is seen late only at the accept
 phases where a receiving fabric edge falls in the link cycle that the flit
@@ -541,7 +548,9 @@ Clocks and ratio changes
        ``top_latency_31_32_8_31``, ``top_latency_d0``, ``top_latency_d32``
      - none, measured by the test
    * - 97% payload use at 7/8
-     - ``top_throughput_7_8_d8``, ``top_throughput_7_8_d12``
+     - ``top_throughput_7_8_d8``, ``top_throughput_7_8_d12``,
+       ``top_throughput_7_8_d18``, ``top_throughput_7_8_d24``,
+       ``top_throughput_7_8_d29``
      - none, measured by the test
 
 
