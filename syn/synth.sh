@@ -97,12 +97,15 @@ echo "Memory macros: $macros fakeram7_64x256"
 grep -E '^ *fakeram7_64x256 ' "$results/1_2_yosys.v" | awk '{sub(/^\\/, "", $2); print "  " $2}' || true
 
 # Print the timing summary, which must hold every section
-for section in "Worst slack per corner" "Worst setup slack per clock pair" "Worst setup paths"; do
+for section in "Worst slack per corner" "Worst setup slack per clock pair" \
+  "Worst hold slack per clock pair" "Clock uncertainty and crossing bound" \
+  "Link-fabric crossing endpoints with negative hold slack" "Worst setup paths"; do
   grep -q "^$section" "$timing" || fail "section '$section' missing from $timing"
 done
 echo
 cat "$timing"
 grep -q '^end of report' "$timing" || fail "timing summary incomplete"
+! grep -q MISMATCH "$timing" || fail "clock uncertainty or crossing bound differs from the constraints"
 
 # Require a slack figure per corner and check, and no negative setup slack
 for corner in WC BC; do
