@@ -94,7 +94,15 @@ foreach {launch capture} {
   lappend pairs $launch $capture
 }
 
+# Find the register pins of each clock once
+foreach clock [all_clocks] {
+  set name [get_name $clock]
+  set clock_pins($name) [all_registers -clock_pins -clock $name]
+  set data_pins($name) [all_registers -data_pins -clock $name]
+}
+
 # Report worst slack for each clock pair at both corners, with and without ports
+puts "sta: slack per clock pair"
 foreach {check delay} {setup max hold min} {
   puts $summary "Worst $check slack per clock pair (ps)"
   puts $summary [format "%-10s %-10s %12s %12s %12s %12s" launch capture \
@@ -103,8 +111,7 @@ foreach {check delay} {setup max hold min} {
     set row [list $launch $capture]
     foreach corner {WC BC} {
       lappend row [pair_slack [get_clocks $launch] [get_clocks $capture] $corner $delay]
-      lappend row [pair_slack [all_registers -clock_pins -clock $launch] \
-        [all_registers -data_pins -clock $capture] $corner $delay]
+      lappend row [pair_slack $clock_pins($launch) $data_pins($capture) $corner $delay]
     }
     summary_line $summary [format "%-10s %-10s %12s %12s %12s %12s" {*}$row]
   }
@@ -146,6 +153,7 @@ proc path_term { text pattern } {
 # Check the uncertainty, capture edge and crossing bound that the worst path of
 # each pair is charged with against the values set in the constraints. Setup
 # is read at the slow corner and hold at the fast one.
+puts "sta: checking uncertainty and bounds against the constraints"
 set uncertainty_file $::env(REPORTS_DIR)/sta_uncertainty.txt
 set uncertainty_paths [open $uncertainty_file w]
 set mismatches 0
@@ -256,17 +264,23 @@ proc pin_unit { pin } {
 # Count the link-fabric crossing endpoints with negative hold slack
 # Each is listed with the units at both ends, and the summary gives the setup
 # slack left at them, which hold buffers can use.
+puts "sta: counting crossing endpoints with negative hold slack"
 set hold_file $::env(REPORTS_DIR)/sta_hold_xing.txt
 set hold_list [open $hold_file w]
 set register_data_pins {}
-foreach pin [all_registers -data_pins] {
-  dict set register_data_pins [get_full_name $pin] 1
+foreach clock {lnk_clk fab_clk} {
+  if { [info exists data_pins($clock)] } {
+    foreach pin $data_pins($clock) {
+      dict set register_data_pins [get_full_name $pin] 1
+    }
+  }
 }
 puts $summary "Link-fabric crossing endpoints with negative hold slack"
 puts $summary [format "%-10s %-10s %-6s %9s %9s %10s %12s" launch capture corner endpoints \
   registers "worst (ps)" "WC setup (ps)"]
 foreach {launch capture} {lnk_clk fab_clk fab_clk lnk_clk} {
   if { [llength [get_clocks -quiet $launch]] == 0 || [llength [get_clocks -quiet $capture]] == 0 } {
+    summary_line $summary [format "%-10s %-10s %s" $launch $capture "clock not defined"]
     continue
   }
   foreach corner $corners {
