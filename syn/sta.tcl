@@ -191,7 +191,7 @@ foreach {launch capture} $pairs {
     } else {
       if { $pll && !$within } {
         set label "inter-clock uncertainty"
-        set value $::xing_uncertainty
+        set value [expr { $check eq "setup" ? $::xing_offset + $::pll_jitter : $::xing_offset }]
       } else {
         set label "clock uncertainty"
         set value [expr { $pll && $check eq "setup" ? $::pll_jitter : 0 }]
