@@ -104,8 +104,16 @@ Transaction-level model
 -----------------------
 
 For each direction and attempt the model takes the PHY settings that held
-from the start of the attempt to RX_DONE and the receiver's LANE_DISABLE,
-TEST_FRAMES and ERR_LIMIT. It gives each lane the set of results it may
+from the start of the attempt to RX_DONE, the receiver's TEST_FRAMES as the
+attempt sampled it at its start, and LANE_DISABLE and ERR_LIMIT as its
+evaluation sampled them. The testbench keeps every configuration write with
+the link cycles of its APB access, which bound the cycle W in which the
+register file performs it. The evaluation falls within s + 511 + 8
+TEST_FRAMES to s + 555 + 8 TEST_FRAMES, with s the first cycle of the lock
+wait (Lock, Deskew, Test and Evaluation of the specification). A write that
+may fall on either side of that window leaves the lanes whose LANE_DISABLE
+bit it changes open to DISABLED, and ERR_LIMIT anywhere between the two
+values. It gives each lane the set of results it may
 have, in the order of precedence of the specification: DISABLED, NO_LOCK for
 a dead or stuck lane, SKEW for a lane outside every window the receiver can
 choose, NUMBER for a swapped lane, FRAME for a lane whose words leave the
@@ -287,6 +295,31 @@ Cases
    * - ``lane_disable_mask``
      - Disabled lanes are DISABLED and unused by the far transmitter, a new
        mask waits for the next attempt
+   * - ``lane_cfg_lock_wait``, ``lane_cfg_lock_wait_spare0_d0``,
+       ``lane_cfg_lock_wait_spare4_d32``
+     - TEST_FRAMES 300 is written on A at s + 250 in its lock wait, at
+       SPARE_LANES 2, 0 and 4 and D = 8, 0 and 32. The write must end without
+       PSLVERR and read back. The RX_MASK word that first carries A's RX_DONE
+       must leave A's lanes within s + 511 + 8 x 128 to s + 568 + 8 x 128,
+       the evaluation window plus 13 cycles for the flag to reach the next
+       frame (1 to register it, FRAME_WORDS, TX_LATENCY and two words), and
+       the attempt must reach data mode. A retrain then starts an attempt
+       whose RX_DONE must fall in the window for 300 frames
+   * - ``lane_cfg_timeout``
+     - TRAIN_TIMEOUT 700 on A. The default written at s + 250 leaves the
+       attempt to time out with the transmitters off in s + 701 to s + 703.
+       700 written at s + 250 of the next attempt leaves that attempt to
+       reach data mode. After a retrain the attempt times out at s + 700
+       again, although the default is written in its lock wait
+   * - ``lane_cfg_eval``
+     - One lane from B to A has bit errors at a rate of 0.001. In A's test,
+       at least 32 cycles before the earliest evaluation, LANE_DISABLE is set
+       to one lane and ERR_LIMIT to 0xFFFF. The evaluation must mark that
+       lane DISABLED and the noisy lane GOOD with errors. At least 32 cycles
+       after the latest evaluation, LANE_DISABLE moves to another lane and
+       ERR_LIMIT returns to 0. The attempt must reach data mode with RX_MASK
+       and LANE_STATUS unchanged. After a retrain the first lane is GOOD,
+       the second DISABLED and the noisy lane ERRORS
    * - ``lane_spare0``, ``lane_spare2``, ``lane_spare4``
      - SPARE_LANES 0, 2 and 4 with TEST_FRAMES 96, with SPARE_LANES bad lanes
        in both directions where there are spares
@@ -598,6 +631,10 @@ Limits of the model and the testbenches
   enables rise. Since REACTION_CYCLES is only an upper bound, a restart that
   comes one or two cycles late but reacts faster than the bound still passes.
 - The ``o_irq`` timing is checked in windows, as set out in Interrupt timing.
+- The ``lane_cfg_*`` cases know the cycle W of a write only within its APB
+  access, about 24 link cycles. They check RX_DONE on the wire, not the
+  evaluation cycle, and keep their writes at least 32 cycles clear of the
+  45-cycle evaluation window that the specification leaves open.
 - The model leaves the deskew window open on a tie between windows that the
   phase origin decides, except for two groups four phases apart.
 - The order check is exercised with clean lanes only. Its frame-number vote

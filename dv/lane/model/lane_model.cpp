@@ -152,6 +152,23 @@ int t_up(int delay, int test_frames) {
   return kTxOffCycles + kLockWaitCycles + 8 * test_frames + 4 * delay + kDetectMax + 200;
 }
 
+// The test starts at a marker after the lock wait, cycles s to s + 511, and the
+// evaluation follows the test within kEvaluationMax cycles
+uint64_t evaluation_first(uint64_t lock_start, int test_frames) {
+  return lock_start + uint64_t(kLockWaitCycles) + 8 * uint64_t(test_frames) - 1;
+}
+
+uint64_t evaluation_last(uint64_t lock_start, int test_frames) {
+  return lock_start + uint64_t(kLockWaitCycles + kTestStartMax) + 8 * uint64_t(test_frames) +
+         uint64_t(kEvaluationMax);
+}
+
+// Register the flag, wait up to a frame for the next marker, then TX_LATENCY and
+// the STATE and RX_MASK words, as in the exchange step of the link-up time
+uint64_t rx_done_sent_last(uint64_t lock_start, int test_frames) {
+  return evaluation_last(lock_start, test_frames) + 1 + uint64_t(kFrameWords + kTxLatency) + 2;
+}
+
 // Lane results
 
 namespace {
@@ -365,7 +382,8 @@ Prediction predict(const DirectionView &view) {
       // Bit errors can end in any later reason, a CRC escape giving NUMBER or FRAME
       if (v.kind == LaneView::kBitErrors) {
         double mean = v.rate * test_bits;
-        bool surely_bad = poisson_at_most(mean, view.err_limit) < 1e-9;
+        int limit = std::max(view.err_limit, view.err_limit_max);
+        bool surely_bad = poisson_at_most(mean, limit) < 1e-9;
         bool surely_clean = v.rate * test_bits * 4 < 1e-9;
         lp.errors_certain = poisson_at_most(mean, 0) < 1e-9;
         if (!surely_clean) {
@@ -378,6 +396,9 @@ Prediction predict(const DirectionView &view) {
     if ((in_any & ~in_all) & bit) allowed |= 1u << kSkew;
     if (!(in_any & bit) && ((locks | may_lock) & bit)) allowed |= 1u << kSkew;
     lp.allowed = allowed;
+  }
+  for (int l = 0; l < view.lanes; l++) {
+    if ((view.disabled_open >> l) & 1) p.lane[l].allowed |= 1u << kDisabled;
   }
 
   // Good lanes for sure and possibly

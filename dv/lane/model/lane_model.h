@@ -28,6 +28,8 @@ constexpr int kRxLatency = 4;
 constexpr int kTestFramesDefault = 128;
 constexpr int kErrLimitDefault = 0;
 constexpr int kTrainTimeoutDefault = 16384;
+constexpr int kTestStartMax = 40;
+constexpr int kEvaluationMax = 3;
 
 enum Reason { kGood, kDisabled, kNoLock, kSkew, kFell, kNumber, kFrame, kErrors, kReasons };
 enum FailReason {
@@ -93,6 +95,11 @@ struct DirectionView {
   int test_frames = kTestFramesDefault;
   int err_limit = kErrLimitDefault;
   LaneView lane[20];
+
+  // A configuration write whose cycle may fall on either side of the evaluation
+  // leaves these lanes possibly DISABLED and ERR_LIMIT anywhere up to err_limit_max
+  uint32_t disabled_open = 0;
+  int err_limit_max = kErrLimitDefault;
 };
 
 // Allowed results of one lane, as a set of reasons (bit kGood for good)
@@ -140,6 +147,13 @@ int slip_of(int delay, int skew);
 // End-to-end latency for a given latest arrival, and the link-up bound
 int latency(int delay, int late_arrival);
 int t_up(int delay, int test_frames);
+
+// Cycles of the evaluation that samples LANE_DISABLE and ERR_LIMIT, for a lock
+// wait from cycle s and the test length sampled at the attempt start, and the
+// last cycle in which its RX_DONE reaches the RX_MASK word on the lanes
+uint64_t evaluation_first(uint64_t lock_start, int test_frames);
+uint64_t evaluation_last(uint64_t lock_start, int test_frames);
+uint64_t rx_done_sent_last(uint64_t lock_start, int test_frames);
 
 // Counters, interrupt status and last causes expected of one side
 struct CounterModel {

@@ -328,6 +328,20 @@ void test_model() {
   expect(p.mask_allowed(0x3FF6F, error), "mask with the low-rate lane bad refused: " + error);
   expect(!p.mask_allowed(0x3FFFF, error), "mask with the high-rate lane good accepted");
 
+  // Configuration that a write may or may not have reached by the evaluation
+  w.disabled_open = 1u << 9;
+  w.err_limit_max = 0xFFFF;
+  p = predict(w);
+  expect(p.lane[9].may_be(kDisabled) && p.lane[9].may_be(kGood), "lane maybe disabled is decided");
+  expect(p.lane[4].may_be(kGood), "high error rate fails for sure under an ERR_LIMIT up to 0xFFFF");
+  w.disabled_open = 0;
+  w.err_limit_max = 0;
+
+  // Evaluation and RX_DONE on the lanes for a lock wait from cycle 1000
+  expect(evaluation_first(1000, 128) == 1000 + 512 + 1024 - 1, "first evaluation cycle");
+  expect(evaluation_last(1000, 128) == 1000 + 512 + 40 + 1024 + 3, "last evaluation cycle");
+  expect(rx_done_sent_last(1000, 300) == 1000 + 512 + 40 + 2400 + 3 + 13, "last RX_DONE on the lanes");
+
   // Counter model
   CounterModel c;
   c.evaluation(0x3FFFB, 0x3FFFB, 0x3FFFF);

@@ -281,7 +281,43 @@ bool Bench::write(int side, uint32_t addr, uint32_t value) {
   if (addr == kRegTrainTimeout) r.train_timeout = int(value & 0xFFFFF);
   if (addr == kRegIrqEnable) r.irq_enable = value & 7;
   if (addr == kRegIrqStatus) counters[side].clear_irq(value & 7);
+
+  // Keep the configuration history for the values an attempt or evaluation samples
+  ConfigWrite w{addr, 0, access_start_[side], access_end_[side]};
+  if (addr == kRegLaneDisable) w.value = r.lane_disable;
+  if (addr == kRegTestFrames) w.value = uint32_t(r.test_frames);
+  if (addr == kRegErrLimit) w.value = uint32_t(r.err_limit);
+  if (addr == kRegTrainTimeout) w.value = uint32_t(r.train_timeout);
+  if (addr == kRegLaneDisable || addr == kRegTestFrames || addr == kRegErrLimit ||
+      addr == kRegTrainTimeout) {
+    config_writes_[side].push_back(w);
+  }
   return true;
+}
+
+void Bench::config_at(int side, uint32_t addr, uint64_t first, uint64_t last, uint32_t &all,
+                      uint32_t &any, uint32_t &low, uint32_t &high) const {
+  uint32_t settled = addr == kRegTestFrames     ? uint32_t(kTestFramesDefault)
+                     : addr == kRegErrLimit     ? uint32_t(kErrLimitDefault)
+                     : addr == kRegTrainTimeout ? uint32_t(kTrainTimeoutDefault)
+                                                : 0u;
+  std::vector<uint32_t> values;
+  for (const ConfigWrite &w : config_writes_[side]) {
+    if (w.addr != addr) continue;
+    if (w.last < first) settled = w.value;
+    else if (w.first <= last) values.push_back(w.value);
+  }
+  values.push_back(settled);
+  all = ~0u;
+  any = 0;
+  low = ~0u;
+  high = 0;
+  for (uint32_t v : values) {
+    all &= v;
+    any |= v;
+    low = std::min(low, v);
+    high = std::max(high, v);
+  }
 }
 
 bool Bench::write_refused(int side, uint32_t addr, uint32_t value) {
@@ -326,6 +362,16 @@ void Bench::apb_reset(int side, int apb_cycles, const ApbRequest *first, const A
   if (bus) apb_bus_[side] = *bus;
   counters[side].reset_counters();
   regs[side] = SideRegs();
+
+  // The defaults reach the register file through a synchronizer some cycles later
+  uint64_t span = uint64_t(apb_cycles + 8) * uint64_t(cfg_.apb_period[side]) / kLinkPeriod + 8;
+  const uint32_t defaults[][2] = {{kRegLaneDisable, 0},
+                                  {kRegTestFrames, kTestFramesDefault},
+                                  {kRegErrLimit, kErrLimitDefault},
+                                  {kRegTrainTimeout, kTrainTimeoutDefault}};
+  for (const auto &d : defaults) {
+    config_writes_[side].push_back({d[0], d[1], cycle_, cycle_ + span});
+  }
 }
 
 // Link cycle
@@ -598,6 +644,7 @@ void Bench::follow_attempt(int s) {
 }
 
 void Bench::attempt_ended(int s) {
+  if (attempt_end_hook) attempt_end_hook(s);
   AttemptTrack &a = track_[s];
   uint64_t e = cycle_;
   a.on = false;
@@ -1030,9 +1077,23 @@ DirectionView Bench::view(int receiver, uint64_t from, uint64_t to) const {
   v.disabled = regs[receiver].lane_disable;
   v.test_frames = track_[receiver].on ? track_[receiver].test_frames : regs[receiver].test_frames;
   v.err_limit = regs[receiver].err_limit;
+  v.err_limit_max = v.err_limit;
+
+  // LANE_DISABLE and ERR_LIMIT as the evaluation of this attempt samples them
+  const AttemptTrack &a = track_[receiver];
+  if (a.start == from && a.lock_start != kNever) {
+    uint64_t first = evaluation_first(a.lock_start, a.test_frames);
+    uint64_t last = evaluation_last(a.lock_start, a.test_frames);
+    uint32_t all = 0, any = 0, low = 0, high = 0;
+    config_at(receiver, kRegLaneDisable, first, last, all, any, low, high);
+    v.disabled = all & kAllLanes;
+    v.disabled_open = any & ~all & kAllLanes;
+    config_at(receiver, kRegErrLimit, first, last, all, any, low, high);
+    v.err_limit = int(low);
+    v.err_limit_max = int(high);
+  }
 
   // Every clean lane has locked by the end of the lock wait
-  const AttemptTrack &a = track_[receiver];
   uint64_t locked_by = a.start == from && a.lock_start != kNever
                            ? a.lock_start + uint64_t(kLockWaitCycles)
                            : kNever;
@@ -1065,8 +1126,11 @@ DirectionView Bench::view(int receiver, uint64_t from, uint64_t to) const {
 bool Bench::predict_now(int s) {
   AttemptTrack &a = track_[s];
   uint64_t to = a.rx_done ? a.rx_done_cycle : cycle_;
-  a.prediction = predict(view(s, a.start, to));
+  DirectionView v = view(s, a.start, to);
+  a.prediction = predict(v);
   a.predicted = true;
+  a.err_limit_low = v.err_limit;
+  a.err_limit_high = std::max(v.err_limit, v.err_limit_max);
   return true;
 }
 
@@ -1233,7 +1297,7 @@ bool Bench::check_lane_status(int s) {
       fail(text);
       return false;
     }
-    if (good && (!locked || errors > regs[s].err_limit)) {
+    if (good && (!locked || errors > a.err_limit_high)) {
       snprintf(text, sizeof text, "%s: good lane %d shows locked %d errors %d", kSideName[s], l,
                locked, errors);
       fail(text);
@@ -1246,9 +1310,9 @@ bool Bench::check_lane_status(int s) {
     }
 
     // Error count behind an ERRORS result, and on a window lane with bit errors in the test
-    if (reason == kErrors && errors <= regs[s].err_limit) {
-      snprintf(text, sizeof text, "%s: lane %d reads ERRORS with %d errors, ERR_LIMIT %d",
-               kSideName[s], l, errors, regs[s].err_limit);
+    if (reason == kErrors && errors <= a.err_limit_low) {
+      snprintf(text, sizeof text, "%s: lane %d reads ERRORS with %d errors, ERR_LIMIT %d sampled",
+               kSideName[s], l, errors, a.err_limit_low);
       fail(text);
       return false;
     }

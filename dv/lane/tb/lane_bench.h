@@ -64,6 +64,14 @@ struct SideRegs {
   uint32_t irq_enable = 0;
 };
 
+// A configuration write performed by the register file in a cycle W of [first, last]
+struct ConfigWrite {
+  uint32_t addr = 0;
+  uint32_t value = 0;
+  uint64_t first = 0;
+  uint64_t last = 0;
+};
+
 struct BenchConfig {
   std::string name;
   uint64_t seed = 1;
@@ -131,6 +139,8 @@ struct AttemptTrack {
   int sod_spoiled = 0;
   int timeout = kTrainTimeoutDefault;
   int test_frames = kTestFramesDefault;
+  int err_limit_low = kErrLimitDefault;
+  int err_limit_high = kErrLimitDefault;
 };
 
 class Bench {
@@ -175,6 +185,8 @@ class Bench {
   uint64_t access_end(int side) const { return access_end_[side]; }
   bool retrain(int side);
   SideRegs regs[kSides];
+  void config_at(int side, uint32_t addr, uint64_t first, uint64_t last, uint32_t &all,
+                 uint32_t &any, uint32_t &low, uint32_t &high) const;
 
   // Resets
   void link_reset(int side, int cycles);
@@ -195,6 +207,7 @@ class Bench {
   bool check_lane_status(int side);
   bool check_final(bool lanes = true);
   const AttemptTrack &attempt(int side) const { return track_[side]; }
+  std::function<void(int)> attempt_end_hook;
   CounterModel counters[kSides];
   uint64_t attempts_seen[kSides] = {0, 0};
   uint64_t data_modes[kSides] = {0, 0};
@@ -321,6 +334,7 @@ class Bench {
   bool apb_reset_sampled_[kSides] = {false, false};
   uint64_t access_start_[kSides] = {0, 0};
   uint64_t access_end_[kSides] = {0, 0};
+  std::vector<ConfigWrite> config_writes_[kSides];
 
   // Link-up bound
   bool bound_armed_ = false;

@@ -1268,6 +1268,350 @@ bool test_tx_valid_drop(const CaseFile &cf, Bench &bench) {
   return bench.check_final();
 }
 
+// Configuration writes within an attempt
+
+// Fail as soon as an attempt ends that the case needs to last
+struct KeepAttempt {
+  Bench &bench;
+  int side;
+  uint64_t number = 0;
+  std::string why;
+
+  KeepAttempt(Bench &owner, int which) : bench(owner), side(which) {
+    bench.attempt_end_hook = [this](int ended) {
+      if (ended != side || number == 0 || bench.attempt(side).number != number) return;
+      const AttemptTrack &a = bench.attempt(side);
+      char text[240];
+      snprintf(text, sizeof text, "%s: attempt %llu ended at s + %llu, %s", kSideName[side],
+               (unsigned long long)number, (unsigned long long)(bench.now() - a.lock_start),
+               why.c_str());
+      bench.fail(text);
+    };
+  }
+  ~KeepAttempt() { bench.attempt_end_hook = nullptr; }
+  void hold(uint64_t attempt, const std::string &reason) {
+    number = attempt;
+    why = reason;
+  }
+  void release() { number = 0; }
+};
+
+// Wait for the lock wait of an attempt after `number`, and return its first cycle s
+bool next_lock_wait(Bench &bench, int side, uint64_t number, uint64_t &s) {
+  if (!bench.run_until(
+          [&] {
+            const AttemptTrack &a = bench.attempt(side);
+            return a.on && a.number > number && a.lock_start != kNever;
+          },
+          4000, "the lock wait of the next attempt")) {
+    return false;
+  }
+  const AttemptTrack &a = bench.attempt(side);
+  s = a.lock_start;
+  bench.note("%s: attempt %llu, lock wait from s = %llu, TEST_FRAMES %d and TRAIN_TIMEOUT %d "
+             "at its start",
+             kSideName[side], (unsigned long long)a.number, (unsigned long long)s, a.test_frames,
+             a.timeout);
+  return true;
+}
+
+// Write a register from cycle `at`, and require its cycle W within [from, to]
+bool write_in(Bench &bench, int side, uint64_t s, uint32_t addr, uint32_t value, uint64_t at,
+              uint64_t from, uint64_t to) {
+  if (bench.now() < at && !bench.run(at - bench.now())) return false;
+  if (!bench.write(side, addr, value)) return false;
+  uint64_t first = bench.access_start(side), last = bench.access_end(side);
+  bench.note("%s: 0x%03x = %u written, W in s + %llu to s + %llu", kSideName[side], addr, value,
+             (unsigned long long)(first - s), (unsigned long long)(last - s));
+  if (first < from || last > to) {
+    char text[200];
+    snprintf(text, sizeof text, "%s: write to 0x%03x outside s + %llu to s + %llu, where the case "
+             "needs it", kSideName[side], addr, (unsigned long long)(from - s),
+             (unsigned long long)(to - s));
+    bench.fail(text);
+    return false;
+  }
+  return true;
+}
+
+// RX_DONE of an attempt on the wire, for the test length sampled at its start.
+// The evaluation comes after the lock wait, the deskew and the test, and the
+// flag reaches the RX_MASK word of the next frame (Lock, Deskew, Test,
+// Evaluation, and the exchange step of Link-up time).
+bool check_rx_done(Bench &bench, int side, uint64_t number, uint64_t s, int frames) {
+  uint64_t first = evaluation_first(s, frames), last = rx_done_sent_last(s, frames);
+  uint64_t deadline = last + 8 * 1024;
+  auto done = [&] {
+    const AttemptTrack &a = bench.attempt(side);
+    return a.number != number || !a.on || a.rx_done;
+  };
+  while (!done() && bench.now() < deadline) {
+    if (!bench.run(1)) return false;
+  }
+  const AttemptTrack &a = bench.attempt(side);
+  char text[240];
+  if (a.number != number || !a.rx_done) {
+    snprintf(text, sizeof text, "%s: attempt %llu %s without RX_DONE by s + %llu, expected from "
+             "s + %llu to s + %llu with TEST_FRAMES %d",
+             kSideName[side], (unsigned long long)number, done() ? "ended" : "still runs",
+             (unsigned long long)(bench.now() - s), (unsigned long long)(first - s),
+             (unsigned long long)(last - s), frames);
+    bench.fail(text);
+    return false;
+  }
+  uint64_t seen = a.rx_done_cycle;
+  bench.note("%s: RX_DONE on the wire at s + %llu, TEST_FRAMES %d allows s + %llu to s + %llu",
+             kSideName[side], (unsigned long long)(seen - s), frames,
+             (unsigned long long)(first - s), (unsigned long long)(last - s));
+  if (seen < first || seen > last) {
+    snprintf(text, sizeof text, "%s: RX_DONE on the wire at s + %llu, expected from s + %llu to "
+             "s + %llu for the TEST_FRAMES %d sampled at the attempt start",
+             kSideName[side], (unsigned long long)(seen - s), (unsigned long long)(first - s),
+             (unsigned long long)(last - s), frames);
+    bench.fail(text);
+    return false;
+  }
+  return true;
+}
+
+// The attempt must end by the timeout that it sampled at its start, reached in s + timeout
+bool expect_timeout(Bench &bench, int side, uint64_t number, uint64_t s, int timeout) {
+  uint64_t before = bench.fail_seen[side][kFailTimeout];
+  uint64_t deadline = s + uint64_t(timeout + kReactionCycles) + 1;
+  auto ended = [&] {
+    const AttemptTrack &a = bench.attempt(side);
+    return a.number != number || !a.on;
+  };
+  while (!ended() && bench.now() < deadline) {
+    if (!bench.run(1)) return false;
+  }
+  char text[240];
+  if (!ended()) {
+    snprintf(text, sizeof text, "%s: attempt %llu still runs at s + %llu, its TRAIN_TIMEOUT %d "
+             "ends it with the transmitters off from s + %d to s + %d",
+             kSideName[side], (unsigned long long)number, (unsigned long long)(bench.now() - s),
+             timeout, timeout + 1, timeout + kReactionCycles);
+    bench.fail(text);
+    return false;
+  }
+  if (bench.fail_seen[side][kFailTimeout] != before + 1) {
+    snprintf(text, sizeof text, "%s: attempt %llu ended at s + %llu without its timeout",
+             kSideName[side], (unsigned long long)number,
+             (unsigned long long)(bench.attempt(side).end - s));
+    bench.fail(text);
+    return false;
+  }
+  return !bench.failed();
+}
+
+// REASON and ERRORS of one lane
+bool lane_result(Bench &bench, int side, int lane, int &reason, int &errors) {
+  uint32_t value = 0;
+  if (!bench.read(side, kRegLaneStatus + 4 * uint32_t(lane), value)) return false;
+  reason = int((value >> 1) & 7);
+  errors = int(value >> 16);
+  bench.note("%s: lane %d reads LANE_STATUS 0x%08x, %s with %d errors", kSideName[side], lane,
+             value, reason_name(reason), errors);
+  return true;
+}
+
+bool expect_reason(Bench &bench, int side, int lane, int reason, bool errors_needed,
+                   const char *why) {
+  int seen = 0, errors = 0;
+  if (!lane_result(bench, side, lane, seen, errors)) return false;
+  if (seen != reason || (errors_needed && errors == 0)) {
+    char text[240];
+    snprintf(text, sizeof text, "%s: lane %d reads %s with %d errors, %s expected%s, %s",
+             kSideName[side], lane, reason_name(seen), errors, reason_name(reason),
+             errors_needed ? " with errors" : "", why);
+    bench.fail(text);
+    return false;
+  }
+  return true;
+}
+
+// TEST_FRAMES written in A's lock wait: the running attempt keeps the length it
+// sampled at its start, and a retrain takes the new one
+bool test_cfg_lock_wait(const CaseFile &cf, Bench &bench) {
+  const int side = 0;
+  const uint32_t frames_new = uint32_t(cf.number("new_test_frames", 300));
+  const uint64_t after = uint64_t(cf.number("write_after", 250));
+  KeepAttempt keep(bench, side);
+  bench.set_link_en(0, true);
+  bench.set_link_en(1, true);
+
+  // Write in the lock wait
+  uint64_t s = 0;
+  if (!next_lock_wait(bench, side, 0, s)) return false;
+  uint64_t number = bench.attempt(side).number;
+  int frames = bench.attempt(side).test_frames;
+  keep.hold(number, "which must run on to data mode");
+  if (!write_in(bench, side, s, kRegTestFrames, frames_new, s + after, s,
+                s + kLockWaitCycles - 1)) {
+    return false;
+  }
+  uint32_t value = 0;
+  if (!bench.read(side, kRegTestFrames, value)) return false;
+  if (value != frames_new) {
+    bench.fail("A: TEST_FRAMES reads " + std::to_string(value) + " after the write of " +
+               std::to_string(frames_new));
+    return false;
+  }
+  if (!check_rx_done(bench, side, number, s, frames)) return false;
+  if (!settle(cf, bench, 300)) return false;
+  keep.release();
+
+  // The next attempt samples the new length
+  if (!bench.retrain(side) || !next_lock_wait(bench, side, number, s)) return false;
+  number = bench.attempt(side).number;
+  keep.hold(number, "which must run on to data mode");
+  if (!check_rx_done(bench, side, number, s, int(frames_new))) return false;
+  if (!settle(cf, bench, 300)) return false;
+  keep.release();
+  return bench.check_final();
+}
+
+// TRAIN_TIMEOUT written in A's lock wait: the running attempt keeps the timeout it
+// sampled at its start, in both directions of the change
+bool test_cfg_timeout(const CaseFile &cf, Bench &bench) {
+  const int side = 0;
+  const int short_timeout = bench.regs[side].train_timeout;
+  const uint64_t after = uint64_t(cf.number("write_after", 250));
+  const uint64_t margin = uint64_t(cf.number("margin", 32));
+  if (short_timeout >= kLockWaitCycles + 8 * kTestFramesDefault ||
+      uint64_t(short_timeout) < after + 2 * margin) {
+    bench.fail("the case needs a.train_timeout well past the write and short of the test end");
+    return false;
+  }
+  KeepAttempt keep(bench, side);
+  bench.set_link_en(0, true);
+  bench.set_link_en(1, true);
+
+  // Short timeout raised to the default in the lock wait
+  uint64_t s = 0;
+  if (!next_lock_wait(bench, side, 0, s)) return false;
+  uint64_t number = bench.attempt(side).number;
+  uint64_t write_end = s + uint64_t(short_timeout) - margin;
+  if (!write_in(bench, side, s, kRegTrainTimeout, kTrainTimeoutDefault, s + after, s, write_end) ||
+      !expect_timeout(bench, side, number, s, short_timeout)) {
+    return false;
+  }
+
+  // Default timeout lowered in the lock wait of the next attempt
+  if (!next_lock_wait(bench, side, number, s)) return false;
+  number = bench.attempt(side).number;
+  int frames = bench.attempt(side).test_frames;
+  keep.hold(number, "although the TRAIN_TIMEOUT it sampled at its start is the default");
+  write_end = s + uint64_t(short_timeout) - margin;
+  if (!write_in(bench, side, s, kRegTrainTimeout, uint32_t(short_timeout), s + after, s,
+                write_end) ||
+      !check_rx_done(bench, side, number, s, frames) || !settle(cf, bench, 300)) {
+    return false;
+  }
+  keep.release();
+
+  // A retrain samples the short timeout again, and the default written in it waits
+  if (!bench.retrain(side) || !next_lock_wait(bench, side, number, s)) return false;
+  number = bench.attempt(side).number;
+  write_end = s + uint64_t(short_timeout) - margin;
+  if (!write_in(bench, side, s, kRegTrainTimeout, kTrainTimeoutDefault, s + after, s, write_end) ||
+      !expect_timeout(bench, side, number, s, short_timeout)) {
+    return false;
+  }
+  if (!settle(cf, bench, 500)) return false;
+  return bench.check_final();
+}
+
+// LANE_DISABLE and ERR_LIMIT written in A's test are taken by its evaluation, and
+// written after it only by the next one. One lane into A has bit errors, so
+// ERR_LIMIT decides whether it is good.
+bool test_cfg_eval(const CaseFile &cf, Bench &bench) {
+  const int side = 0;
+  const uint64_t margin = uint64_t(cf.number("margin", 32));
+  int noisy = -1;
+  for (int l = 0; l < kLanes; l++) {
+    if (bench.phy(1).config().fault[l].kind == Fault::kBitErrors) noisy = l;
+  }
+  if (noisy < 0) {
+    bench.fail("the case needs a lane with bit errors into A (ba.fault = biterr:1)");
+    return false;
+  }
+  std::vector<int> lanes;
+  for (int l : shuffled_lanes(bench.rng)) {
+    if (l != noisy) lanes.push_back(l);
+  }
+  int early = lanes[0], late = lanes[1];
+  bench.tolerate_lanes[side] = 1u << noisy;
+  bench.note("A: lane %d with bit errors, lane %d disabled in the test, lane %d after the "
+             "evaluation", noisy, early, late);
+  KeepAttempt keep(bench, side);
+  bench.set_link_en(0, true);
+  bench.set_link_en(1, true);
+
+  // Writes in the test, clear of the earliest evaluation
+  uint64_t s = 0;
+  if (!next_lock_wait(bench, side, 0, s)) return false;
+  uint64_t number = bench.attempt(side).number;
+  int frames = bench.attempt(side).test_frames;
+  keep.hold(number, "which must run on to data mode");
+  uint64_t test_start = s + uint64_t(kLockWaitCycles + kTestStartMax);
+  uint64_t eval_first = evaluation_first(s, frames), eval_last = evaluation_last(s, frames);
+  bench.note("A: evaluation from s + %llu to s + %llu", (unsigned long long)(eval_first - s),
+             (unsigned long long)(eval_last - s));
+  uint64_t mid = test_start + 4 * uint64_t(frames);
+  if (!write_in(bench, side, s, kRegLaneDisable, 1u << early, mid, test_start, eval_first - margin) ||
+      !write_in(bench, side, s, kRegErrLimit, 0xFFFF, mid, test_start, eval_first - margin) ||
+      !check_rx_done(bench, side, number, s, frames)) {
+    return false;
+  }
+  uint32_t mask = bench.attempt(side).rx_mask;
+
+  // Writes after the latest evaluation
+  uint64_t later = eval_last + margin;
+  if (!write_in(bench, side, s, kRegLaneDisable, 1u << late, later, later, kNever) ||
+      !write_in(bench, side, s, kRegErrLimit, 0, later, later, kNever) || !settle(cf, bench, 300)) {
+    return false;
+  }
+  uint32_t rx_mask = 0;
+  if (!bench.read(side, kRegRxMask, rx_mask)) return false;
+  bench.note("A: receive mask 0x%05x in the frames, RX_MASK 0x%05x after the later writes", mask,
+             rx_mask);
+  char text[200];
+  if (((mask >> early) & 1) || !((mask >> late) & 1) || !((mask >> noisy) & 1) || rx_mask != mask) {
+    snprintf(text, sizeof text, "A: receive mask 0x%05x, RX_MASK 0x%05x; lanes %d and %d good and "
+             "lane %d out expected", mask, rx_mask, late, noisy, early);
+    bench.fail(text);
+    return false;
+  }
+  if (!expect_reason(bench, side, early, kDisabled, false, "LANE_DISABLE written in the test") ||
+      !expect_reason(bench, side, late, kGood, false, "LANE_DISABLE written after the evaluation") ||
+      !expect_reason(bench, side, noisy, kGood, true, "ERR_LIMIT 0xFFFF written in the test")) {
+    return false;
+  }
+  keep.release();
+
+  // The next evaluation takes the later writes
+  if (!bench.retrain(side) || !next_lock_wait(bench, side, number, s)) return false;
+  number = bench.attempt(side).number;
+  keep.hold(number, "which must run on to data mode");
+  if (!check_rx_done(bench, side, number, s, frames) || !settle(cf, bench, 300)) return false;
+  mask = bench.attempt(side).rx_mask;
+  bench.note("A: receive mask 0x%05x after the retrain", mask);
+  if (!((mask >> early) & 1) || ((mask >> late) & 1) || ((mask >> noisy) & 1)) {
+    snprintf(text, sizeof text, "A: receive mask 0x%05x after the retrain; lane %d good and lanes "
+             "%d and %d out expected", mask, early, late, noisy);
+    bench.fail(text);
+    return false;
+  }
+  if (!expect_reason(bench, side, early, kGood, false, "LANE_DISABLE cleared before the attempt") ||
+      !expect_reason(bench, side, late, kDisabled, false, "LANE_DISABLE written before the attempt") ||
+      !expect_reason(bench, side, noisy, kErrors, true, "ERR_LIMIT 0 written before the attempt")) {
+    return false;
+  }
+  keep.release();
+  return bench.check_final();
+}
+
 // Training progress read from the registers
 bool test_probe(const CaseFile &cf, Bench &bench) {
   bench.set_link_en(0, true);
@@ -1390,6 +1734,9 @@ int main(int argc, char **argv) {
       {"reset_apb", test_reset_apb},
       {"regs", test_regs},
       {"timeout", test_timeout},
+      {"cfg_lock_wait", test_cfg_lock_wait},
+      {"cfg_timeout", test_cfg_timeout},
+      {"cfg_eval", test_cfg_eval},
       {"tx_valid_drop", test_tx_valid_drop},
       {"random", test_random},
       {"skew_out", test_skew_out},
