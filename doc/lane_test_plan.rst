@@ -312,7 +312,8 @@ Cases
        reach data mode. After a retrain the attempt times out at s + 700
        again, although the default is written in its lock wait
    * - ``lane_cfg_eval``
-     - One lane from B to A has bit errors at a rate of 0.001. In A's test,
+     - One lane from B to A has bit errors at a rate of 0.001 from the start
+       of each test of A to its RX_DONE, so it locks cleanly. In A's test,
        at least 32 cycles before the earliest evaluation, LANE_DISABLE is set
        to one lane and ERR_LIMIT to 0xFFFF. The evaluation must mark that
        lane DISABLED and the noisy lane GOOD with errors. At least 32 cycles

@@ -1415,6 +1415,15 @@ bool lane_result(Bench &bench, int side, int lane, int &reason, int &errors) {
   return true;
 }
 
+// Every lane's result, to show why a receive mask differs
+bool dump_lanes(Bench &bench, int side) {
+  for (int l = 0; l < kLanes; l++) {
+    int reason = 0, errors = 0;
+    if (!lane_result(bench, side, l, reason, errors)) return false;
+  }
+  return true;
+}
+
 bool expect_reason(Bench &bench, int side, int lane, int reason, bool errors_needed,
                    const char *why) {
   int seen = 0, errors = 0;
@@ -1523,8 +1532,8 @@ bool test_cfg_timeout(const CaseFile &cf, Bench &bench) {
 }
 
 // LANE_DISABLE and ERR_LIMIT written in A's test are taken by its evaluation, and
-// written after it only by the next one. One lane into A has bit errors, so
-// ERR_LIMIT decides whether it is good.
+// written after it only by the next one. One lane into A has bit errors in each
+// test, so ERR_LIMIT decides whether it is good.
 bool test_cfg_eval(const CaseFile &cf, Bench &bench) {
   const int side = 0;
   const uint64_t margin = uint64_t(cf.number("margin", 32));
@@ -1541,7 +1550,10 @@ bool test_cfg_eval(const CaseFile &cf, Bench &bench) {
     if (l != noisy) lanes.push_back(l);
   }
   int early = lanes[0], late = lanes[1];
-  bench.tolerate_lanes[side] = 1u << noisy;
+
+  // Keep the bit errors out of the lock wait, where they can delay the lock past its end
+  LaneFault &errors = bench.phy(1).config().fault[noisy];
+  errors.from = kForever;
   bench.note("A: lane %d with bit errors, lane %d disabled in the test, lane %d after the "
              "evaluation", noisy, early, late);
   KeepAttempt keep(bench, side);
@@ -1555,6 +1567,8 @@ bool test_cfg_eval(const CaseFile &cf, Bench &bench) {
   int frames = bench.attempt(side).test_frames;
   keep.hold(number, "which must run on to data mode");
   uint64_t test_start = s + uint64_t(kLockWaitCycles + kTestStartMax);
+  errors.from = test_start;
+  errors.until = kForever;
   uint64_t eval_first = evaluation_first(s, frames), eval_last = evaluation_last(s, frames);
   bench.note("A: evaluation from s + %llu to s + %llu", (unsigned long long)(eval_first - s),
              (unsigned long long)(eval_last - s));
@@ -1565,6 +1579,7 @@ bool test_cfg_eval(const CaseFile &cf, Bench &bench) {
     return false;
   }
   uint32_t mask = bench.attempt(side).rx_mask;
+  errors.until = bench.now();
 
   // Writes after the latest evaluation
   uint64_t later = eval_last + margin;
@@ -1578,6 +1593,7 @@ bool test_cfg_eval(const CaseFile &cf, Bench &bench) {
              rx_mask);
   char text[200];
   if (((mask >> early) & 1) || !((mask >> late) & 1) || !((mask >> noisy) & 1) || rx_mask != mask) {
+    dump_lanes(bench, side);
     snprintf(text, sizeof text, "A: receive mask 0x%05x, RX_MASK 0x%05x; lanes %d and %d good and "
              "lane %d out expected", mask, rx_mask, late, noisy, early);
     bench.fail(text);
@@ -1594,10 +1610,15 @@ bool test_cfg_eval(const CaseFile &cf, Bench &bench) {
   if (!bench.retrain(side) || !next_lock_wait(bench, side, number, s)) return false;
   number = bench.attempt(side).number;
   keep.hold(number, "which must run on to data mode");
-  if (!check_rx_done(bench, side, number, s, frames) || !settle(cf, bench, 300)) return false;
+  errors.from = s + uint64_t(kLockWaitCycles + kTestStartMax);
+  errors.until = kForever;
+  if (!check_rx_done(bench, side, number, s, frames)) return false;
+  errors.until = bench.now();
+  if (!settle(cf, bench, 300)) return false;
   mask = bench.attempt(side).rx_mask;
   bench.note("A: receive mask 0x%05x after the retrain", mask);
   if (!((mask >> early) & 1) || ((mask >> late) & 1) || ((mask >> noisy) & 1)) {
+    dump_lanes(bench, side);
     snprintf(text, sizeof text, "A: receive mask 0x%05x after the retrain; lane %d good and lanes "
              "%d and %d out expected", mask, early, late, noisy);
     bench.fail(text);
