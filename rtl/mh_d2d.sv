@@ -115,6 +115,7 @@ module mh_d2d
   logic body_valid;
   mh_body_t body;
   logic body_ready;
+  logic window_stall;
   logic [CHANNELS-1:0][LCRED_BITS-1:0] txq_cred_total;
   logic [CHANNELS-1:0] rxs_valid;
   mh_msg_t [CHANNELS-1:0] rxs_msg;
@@ -342,6 +343,7 @@ module mh_d2d
       .o_body_valid    (body_valid),
       .o_body          (body),
       .i_body_ready    (body_ready),
+      .i_window_stall  (window_stall),
       .o_rem_cred      (rem_cred),
       .o_proto_err     (pack_proto_err),
       .o_lost_msg      (pack_lost_msg),
@@ -374,6 +376,7 @@ module mh_d2d
       .i_body_valid       (body_valid),
       .i_body             (body),
       .o_body_ready       (body_ready),
+      .o_window_stall     (window_stall),
       .i_link_active      (link_active),
       .i_send_init        (send_init),
       .i_init_fresh       (init_fresh),

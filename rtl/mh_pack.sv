@@ -31,6 +31,7 @@ module mh_pack
     output logic     o_body_valid,
     output mh_body_t o_body,
     input  logic     i_body_ready,
+    input  logic     i_window_stall,
 
     // Status and events
     output logic [CHANNELS-1:0][RCRED_BITS-1:0] o_rem_cred,
@@ -92,7 +93,11 @@ module mh_pack
   // Hand the body over
   assign take  = body_valid_r && i_body_ready;
   assign load  = !body_valid_r || i_body_ready;
-  assign build = load && !i_clean;
+
+  // Build no body while the replay window stays full. The body sent when the window opens
+  // is then built in the cycle before, from the queues of that cycle, and carries any
+  // low-latency message that arrived during the wait.
+  assign build = load && !i_clean && !i_window_stall;
 
   // Queue each channel's messages
   for (genvar ch = 0; ch < CHANNELS; ch++) begin : g_txq
@@ -185,7 +190,7 @@ module mh_pack
       // Drop an unsent body at a clean-up. Its beats are still queued and are built again.
       body_valid_r <= 1'b0;
     end else if (load) begin
-      body_valid_r <= next_valid;
+      body_valid_r <= build && next_valid;
       body_hdr_r   <= next_hdr;
     end
   end
@@ -288,6 +293,9 @@ module mh_pack
       (body_valid_r && !i_body_ready && !i_clean) |=> (body_valid_r && $stable(
       o_body
   )));
+  a_empty_in_full_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (load && i_window_stall && !i_clean) |=> !body_valid_r);
   a_body_fmt :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       body_valid_r |->

@@ -10,6 +10,7 @@ module mh_retry
     input  logic     i_body_valid,
     input  mh_body_t i_body,
     output logic     o_body_ready,
+    output logic     o_window_stall,
 
     // Link control
     input logic                i_link_active,
@@ -67,6 +68,7 @@ module mh_retry
   logic                               nak_pend_nxt;
   logic     [           SEQ_BITS-1:0] outstanding;
   logic                               window_full;
+  logic                               ack_may_move;
 
   // Replay state
   logic                               replay_r;
@@ -338,6 +340,13 @@ module mh_retry
   assign send_replay = tx_open & replay_data_r;
   assign nak_sent = tx_open & nak_pend_r;
 
+  // Tell the packer that the window stays full in the next cycle, so that it builds no body
+  // that would wait there. The ack is compared before the CRC check to keep the path short,
+  // so a corrupted word can only cause a body to be built too early.
+  assign ack_may_move = i_clean | i_replay_req | (i_rx_valid & (rx_hdr.ack != acked_r));
+  assign o_window_stall = ~ack_may_move &
+      (window_full | ((outstanding == SEQ_BITS'(REPLAY_WINDOW - 1)) & body_take));
+
   // Promise the seq of the next sequenced flit, which a bring-up request resets
   always_comb begin
     nul_seq = next_seq_r;
@@ -506,6 +515,9 @@ module mh_retry
   // Transmit window and replay reads
   a_window_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) body_take |-> !window_full);
+
+  a_window_stall :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_window_stall |=> window_full);
 
   a_replay_ptr_in_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

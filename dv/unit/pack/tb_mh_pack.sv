@@ -60,6 +60,7 @@ module tb_mh_pack;
   logic body_valid;
   mh_body_t body;
   logic body_ready;
+  logic window_stall;
   logic [CHANNELS-1:0][RCRED_BITS-1:0] rem_cred;
   logic proto_err;
   logic [CHANNELS-1:0] lost_msg;
@@ -83,6 +84,7 @@ module tb_mh_pack;
       .o_body_valid    (body_valid),
       .o_body          (body),
       .i_body_ready    (body_ready),
+      .i_window_stall  (window_stall),
       .o_rem_cred      (rem_cred),
       .o_proto_err     (proto_err),
       .o_lost_msg      (lost_msg),
@@ -544,7 +546,7 @@ module tb_mh_pack;
     if (clean) do_clean();
 
     // Snapshot for the build at this edge
-    if (load && !clean) begin
+    if (load && !clean && !window_stall) begin
       for (int ch = 0; ch < CHANNELS; ch++) begin
         snapshot.count[ch] = min_int(SLOTS, untaken_q[ch].size() - built[ch]);
         for (int i = 0; i < snapshot.count[ch]; i++)
@@ -698,13 +700,16 @@ module tb_mh_pack;
     // Clean-up and the body handshake
     clean <= clean_next;
     for (int ch = 0; ch < CHANNELS; ch++) clean_free[ch] <= RCRED_BITS'($urandom_range(0, 28));
-    if (clean_next) begin
+    if (clean_next || window_stall) begin
       body_ready <= 1'b0;
     end else if (force_ready) begin
       body_ready <= 1'b1;
     end else begin
       body_ready <= (int'($urandom_range(0, 99)) < ready_pct);
     end
+
+    // Stall the window now and then, which holds the body not ready in the next cycle
+    window_stall <= !clean_next && !force_ready && ($urandom_range(0, 9) == 0);
   endtask
 
   always @(posedge clk) step();
@@ -788,6 +793,7 @@ module tb_mh_pack;
     clean = 1'b0;
     clean_free = '0;
     body_ready = 1'b0;
+    window_stall = 1'b0;
     wait_cycles(5);
     rst_n <= 1'b1;
 
