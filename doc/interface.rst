@@ -1130,6 +1130,13 @@ remote credit in hand therefore goes into the first flit body built after it
 reaches the transmit queue, whatever stream beats are queued, and under stream
 load it sees the uncontended latency of Data path timing.
 
+No flit body is built in a link cycle in which the replay window is full, or
+is filled by the flit that leaves, unless the received word carries a new ack.
+The body that leaves when the window opens is therefore built in the link cycle
+before, from the transmit queues of that cycle. A full window delays such a
+low-latency message by at most the link cycles that the window stays full. A
+body held back by a replay leaves as it was built.
+
 The class does not pass earlier messages of the message channel. While seven
 or more beats of earlier messages are sendable ahead of a low-latency message,
 or a0 stops before it for want of a remote credit, it has no beat among the a0
