@@ -1148,9 +1148,11 @@ reaches the transmit queue, whatever stream beats are queued, and under stream
 load it sees the uncontended latency of Data path timing.
 
 No flit body is built in a link cycle in which the replay window is full, or
-is filled by the flit that leaves, unless the received word carries a new ack.
-The body that leaves when the window opens is therefore built in the link cycle
-before, from the transmit queues of that cycle. A full window delays such a
+is filled by the flit that leaves, unless the word received in that cycle
+carries an ack other than the last one applied. That ack is compared before
+the word's CRC check, so a corrupted word can let a body be built. The body
+that leaves when the window opens is therefore built in the link cycle before,
+from the transmit queues of that cycle. A full window delays such a
 low-latency message by at most the link cycles that the window stays full. A
 body held back by a replay leaves as it was built.
 
