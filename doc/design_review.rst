@@ -2,7 +2,7 @@ Design review
 =============
 
 Rows R1 to R12 are cases that failed in the plan before design work, and rows
-S1 to S6 cases that failed in later changes to the architecture. Each row
+S1 to S10 cases that failed in later changes to the architecture. Each row
 gives the fix that the design carries and the test or run that covers it.
 Test names are those of ``dv/tests/list``, run by ``make test``, and the rumur
 models are run by ``make model``.
@@ -94,11 +94,15 @@ models are run by ``make model``.
      - ``unit_regs``, ``top_ratio_refuse``
    * - R11
      - With 32 credits the credit loop carries full rate only for a PHY
-       delay up to 12 link cycles.
+       delay up to 12 link cycles. Over the lane repair controller, which
+       adds about 10 link cycles, payload use at 7/8 falls to 79.8%.
      - medium
-     - None in the design. The specification states the PHY delay range for
+     - RX_BUF_BEATS is 256, so RX_CREDITS is 64 and every credit count is
+       seven bits wide. The specification states the PHY delay range for
        full rate.
-     - ``top_throughput_7_8_d8``, ``top_throughput_7_8_d12``
+     - ``top_throughput_7_8_d8``, ``top_throughput_7_8_d12``,
+       ``top_throughput_7_8_d18``, ``top_throughput_7_8_d24``,
+       ``top_throughput_7_8_d29``
    * - R12
      - At a ratio-change restart one sideband slot was skipped, so every
        change leaked one local credit.
@@ -160,6 +164,49 @@ models are run by ``make model``.
        side through a synchronizer, and restarts only after relocking.
      - ``unit_rseq_xing``, ``top_sync_late_3_4``, ``top_sync_missing_7_8``,
        ``make formal``
+   * - S7
+     - With 64 credits at 7/8, the 63-flit replay window, and no longer the
+       credits, ends full rate. The acknowledgement round trip of about
+       2D + 9 link cycles exceeds it from D = 28, and payload use is 95.5%
+       at D = 30.
+     - medium
+     - None in the design. The specification names the window as the limit
+       and gives the PHY delays up to which full rate and 97% hold.
+     - ``top_throughput_7_8_d29``
+   * - S8
+     - Every count that can reach 64 needs seven bits. A six-bit count of
+       credits to return reads 64 as 0 after a fresh bring-up with an empty
+       buffer, so the far side gets no credit and the channel hangs. A 0x3F
+       register mask reads 64 as 0.
+     - high
+     - RCRED_BITS follows from RX_CREDITS, REM_CRED has seven-bit fields,
+       and the register header's masks are 0x7F.
+     - ``top_credits_8_31``, ``top_reset_link_far_full_7_8``, and the
+       REM_CRED check of the cases that read the registers when idle
+   * - S9
+     - With the stream at full rate at D = 30 to 32, every word of the die
+       that returns its credits is a sequenced flit and its window stays
+       full. A body built before a low-latency message reached the transmit
+       queue then waited in the body register and left without it, so the
+       message arrived up to 11 link cycles after its accept at 1/1 and
+       D = 32, above the requirement's 10.
+     - medium
+     - No flit body is built while the window stays full, so the body that
+       leaves when it opens is built from that cycle's queues. The
+       low-latency bound is still missed by a link cycle at D = 30 to 32
+       (Known issues of the README).
+     - ``top_lowlat_window_stop_7_8``, ``top_lowlat_d29``,
+       ``top_lowlat_d32`` (known issue), the pipeline model
+   * - S10
+     - The timing constraints charged no skew or jitter between the link and
+       fabric clocks, though every crossing slot is a hold path between
+       them, and the APB clock had no stated limit.
+     - medium
+     - The specification states the offset and jitter that the crossings
+       tolerate and the highest APB clock. The constraints charge 40 ps to
+       hold and 55 ps to setup between the two clocks, 15 ps to setup within
+       each, and time the APB clock at 200 MHz.
+     - ``make synth``, ``make pnr`` of mh_xing and mh_rseq
 
 
 Lane repair and deskew controller
