@@ -178,11 +178,14 @@ each mutant copy drops its build output once its test has run, which keeps
 | Repeated uncontended messages at one ratio pair and sync phase | identical latency | identical | `make test`, `top_latency_*` |
 | Payload beats carrying data, 7/8, both channels saturated, PHY delay 8 | at least 97% over 20,000 flits | 100.00% over 22,000 flits per direction | `make test`, `top_throughput_7_8_d8` |
 | The same at PHY delay 12 | at least 97% | 100.00% over 22,000 flits per direction | `make test`, `top_throughput_7_8_d12` |
-| Goodput with 1 flit in 1,000 corrupted in both directions, 7/8, PHY delay 8 | at least 90% of error-free, nothing lost | 96.2% of the error-free 7.0 beats per link cycle, nothing lost, duplicated or reordered | `make test`, `top_recovery_7_8` |
-| Longest channel stall, 20 ratio changes under full traffic | at most 96 link cycles | 39.9 link cycles | `make test`, `top_ratio_change_20` |
+| The same at PHY delay 18, which the adapter sees over the lane repair controller at a PHY delay of 8 | at least 97% | 100.00% over 22,000 flits per direction | `make test`, `top_throughput_7_8_d18` |
+| The same at PHY delay 24 | at least 97% | 100.00% over 22,000 flits per direction | `make test`, `top_throughput_7_8_d24` |
+| The same at PHY delay 29, the largest at which 97% holds | at least 97% | 98.44% over 22,000 flits per direction | `make test`, `top_throughput_7_8_d29` |
+| Goodput with 1 flit in 1,000 corrupted in both directions, 7/8, PHY delay 8 | at least 90% of error-free, nothing lost | 97.5% of the error-free 7.0 beats per link cycle, nothing lost, duplicated or reordered | `make test`, `top_recovery_7_8` |
+| Longest channel stall, 20 ratio changes under full traffic | at most 96 link cycles | 40.8 link cycles | `make test`, `top_ratio_change_20` |
 | Probe sum against the true latency L, every ratio | the specification's bound, L - 60/992 to L link cycles | within 0.060 link cycles | `make test`, `unit_regs` |
 | Probe sum at 1/1, 7/8 and 8/31, top level | the specification's bound, L - 60/992 to L link cycles | within 0.040 link cycles | `make test`, `top_probe_1to1`, `top_probe_7_8`, `top_probe_8_31` |
-| Four-beat low-latency messages beside saturated stream traffic with weights 1 and 15, at 1/1, 7/8, 8/31 and 31/32 to 8/31 | the specification's rule, the uncontended latency at the same ratio pair and phase | equal for all 2,282 messages with no earlier message ahead at the port | `make test`, `top_lowlat_exact_*` |
+| Four-beat low-latency messages beside saturated stream traffic with weights 1 and 15, at 1/1, 7/8, 8/31 and 31/32 to 8/31 | the specification's rule, the uncontended latency at the same ratio pair and phase | equal for all 2,304 messages with no earlier message ahead at the port | `make test`, `top_lowlat_exact_*` |
 
 The throughput figure is the share of payload slots that carry message data,
 measured on the wire after zlib's CRC check of every word.
@@ -198,7 +201,7 @@ of `mh_d2d`. The test plan names the test and cover point of each feature.
 
 | Check | Make target | Result |
 |---|---|---|
-| Unit and top-level tests | `make test` | 10 unit tests and 164 top-level cases, of which `top_lowlat_d32` is a listed known issue (173 passed, 0 failed at revision bbaaf13, in the run of every list) |
+| Unit and top-level tests | `make test` | 10 unit tests and 169 top-level cases, of which `top_lowlat_d32` is a listed known issue (178 passed, 0 failed at revision f1321ac, in the run of every list) |
 | Sequencer proofs with the reset controller | `make formal` | 13 tasks at 10 ratios, bounded at 80 link cycles (200 at 8/31 and 31/32), in 56 s |
 | Crossing proofs with the sequencer and the ratio-change drain | `make formal` | 26 tasks at 7 ratios and through changes between 2/3 and 3/4 and between 1/2 and 1/1, in 537 s at four jobs |
 | Line, branch and cover-point coverage | `make coverage` | 99.8% of lines (1,417 of 1,420), 99.7% of branches (1,478 of 1,482), all 62 cover points of the test plan |
@@ -391,8 +394,8 @@ and the register header `sw/mh_lane_regs.h`.
 | Link up after both link enables, good lanes, default registers | at most 4,096 link cycles, and the specification's T_UP | 1,746, 1,778 and 1,898 link cycles at D = 0, 8 and 32 (T_UP 1,888, 1,920 and 2,016) | `make test`, `lane_clean_d0`, `_d8`, `_d32` |
 | Bad lanes per direction | up to SPARE_LANES in any positions at full rate | 1 and 2 bad lanes of each fault kind in each direction, and SPARE_LANES bad lanes in both directions at SPARE_LANES 2 and 4 | `make test`, `lane_fault_*`, `lane_spare*` |
 | Lane-to-lane skew | up to 127 UI at full rate | random skews up to 127 UI both ways, 96 to 127 UI with the earliest lane at every bit offset, and two groups four words apart in both orders | `make test`, `lane_skew_random`, `lane_skew_127` |
-| Two adapters over two controllers at 7/8, both channels loaded, D = 8, one spare lane in use each way | nothing lost, duplicated or reordered | nothing lost, duplicated or reordered; goodput 5.58 payload beats per link cycle each way (0.80 of a full flit), limited by the adapter's credit loop, which sees D + 10 link cycles | `make test`, `lane_d2d_7_8` |
-| The same with a selected lane failing under traffic | the link comes back with the lane repaired, nothing lost | repaired at the next attempt, nothing lost, duplicated or reordered; goodput 5.12 beats per link cycle over the run, 0.92 of the same run before the fault | `make test`, `lane_d2d_lane_fail` |
+| Two adapters over two controllers at 7/8, both channels loaded, D = 8, one spare lane in use each way | nothing lost, duplicated or reordered | nothing lost, duplicated or reordered; goodput 6.99 payload beats per link cycle each way (0.998 of a full flit), with the adapter's credit loop seeing D + 10 link cycles | `make test`, `lane_d2d_7_8` |
+| The same with a selected lane failing under traffic | the link comes back with the lane repaired, nothing lost | repaired at the next attempt, nothing lost, duplicated or reordered; goodput 6.42 beats per link cycle over the run, 0.92 of the same run before the fault | `make test`, `lane_d2d_lane_fail` |
 
 ### Verification
 
@@ -409,7 +412,7 @@ message with the adapter's own model. The test plan is
 
 | Check | Make target | Result |
 |---|---|---|
-| Top-level cases, the aligner unit bench and the two-adapter cases | `make test` | 48 two-controller cases, the aligner and transmitter bench (3 seeds at each of SPARE_LANES 0, 2 and 4) and 2 two-adapter cases, all 51 passing at revision bbaaf13, with no known issue |
+| Top-level cases, the aligner unit bench and the two-adapter cases | `make test` | 53 two-controller cases, the aligner and transmitter bench (3 seeds at each of SPARE_LANES 0, 2 and 4) and 2 two-adapter cases, all 56 passing at revision f1321ac, with no known issue |
 | Training exchange model, rumur | `make model` | 2 checkers pass (one fault with liveness on 4 lanes, two faults on 3 lanes) and the 4 seeded faults are found, in about 3 minutes for the lane model |
 | Map and deskew proofs | `sby` by hand, not yet `make formal` | `formal/mh_lane_map.sby` proves the transmit and receive maps at 18 and 20 lanes for any mask, and `formal/mh_lane_deskew.sby` the deskew window, delays and order check at 4 lanes (with the real delay lines) and 6 lanes, all 12 tasks passing, the prove tasks by k-induction at depth 6 (maps) and 10 (deskew), in 94 s and 1,106 s on a loaded machine. They are not yet run by `make formal` (see Known issues), and the block's invariants run as concurrent assertions in every test |
 | Line, branch and cover-point coverage | `make coverage` | 99.5% of lines (1,003 of 1,008) and 99.6% of branches (1,139 of 1,144) of `rtl/mh_lane_*.sv`, and all 27 cover points of the test plan, at revision bbaaf13. The 5 lines left are `default` arms of case statements |
@@ -455,12 +458,12 @@ The adapter has these known issues.
 | Item | Reason |
 |---|---|
 | Hold at BC before placement | `make synth` reports -1.9 ps of hold slack at BC on replay-RAM data pins, before clock-tree synthesis and hold repair. |
-| Low-latency class at PHY delay 31 and 32 | `top_lowlat_d32` fails (`make test`, listed known issue). Under stream traffic from the far die, most words return a single credit, and the 63-flit replay window fills once the round trip exceeds it. A low-latency message then waits a link cycle behind a NUL word and arrives in 10 link cycles against the bound of 9 at 1/1. The case passes at PHY delays up to 30. |
+| Low-latency class at PHY delay 30 to 32 | `top_lowlat_d32` fails (`make test`, listed known issue). With the far die's stream at full rate, every word of the near die returns credits, and from D = 30 the acknowledgement round trip exceeds the 63-flit replay window, which then stays full. A low-latency message waits for it to open and arrives one link cycle over its bound: 9 link cycles against the bound below 9 at 1/1 and D = 30 and 32, and 10 at D = 31, which is still within the requirement's 8 link cycles plus 2 fabric cycles. The case passes at PHY delays up to 29 (`top_lowlat_d29`). |
 | Recovery stalls | A flit whose NAK is corrupted too waits for the replay timeout, which stalled the ports of die B for up to 280 link cycles in `top_ratio_change_replay_s2050` (`make test`). No figure of the specification bounds such a stall. The ratio-change tests report it apart from the change's own stall. |
 | Ratio-change stall attribution | The Ratio change section of the specification sets every replay recovery apart from a change's stall, NAK replays included, and counts a gap that waited on a recovery before the apply only from the apply, because the change neither causes nor shortens a recovery. An earlier version of the rule set apart only recoveries that the replay timeout ended and counted such a gap from its beginning. Under that rule 7 of 40 seeds (100 to 139) of `ratio_change_replay`, 3 of 20 of `ratio_change_replay_8_31` and 37 of 42,020 soak seeds exceeded 96 link cycles, the longest gap 374.7 link cycles, all with replays in flight. `top_ratio_change_replay_s111`, `_s112` and four cases cut down from the soak keep such seeds in `make test`. |
 | Bring-up assumptions | The quiet window assumes in-order delivery, a PHY delay of at most 32 link cycles, and held words delivered within that delay after link-up (the specification, section Bring-up). Each bring-up takes 128 link cycles longer. |
 | Sync pulse in a wrong cycle before lock | A sync pulse in a wrong link cycle while the sequencer waits for lock after a reset or a sync error makes it lock at the wrong phase until the next pulse reveals it as a sync error. Crossing transfers in that hyperperiod have no guaranteed margin (the specification, section Ratio change). Such a pulse is a PLL fault outside the conditions of operation, which the adapter reports but cannot mask. Found by reading the RTL, and not simulated. |
-| Testbench limits | The fabric-reset loss window accepts a message that was still on the wire when the crossings stopped, and no run reaches its bound of 12 messages. A NUL is held to the seq of the next sequenced word or of a later NUL, with a skip allowed only over flits that an ack received 8 link cycles before the NUL covers (no run has needed it), and a NUL followed only by an INIT is not checked. The fabric-port probe flips each valid and ready input of both ports alone and checks the ready, valid and receive outputs, and a two-state probe sees a dependence only where it changes an output in the state at hand. CNT_TIMEOUT is exact only in runs without a retrain and in the replay-limit tests, the testbench takes every NAK's ack as valid, and a NAK that meets a bring-up replay request is reached only by `top_nak_bringup_request`. A low-latency flit body that leaves after link cycles without a new flit is held to the most lenient of its possible build cycles. Limit requests in consecutive link cycles are covered only for die A at 3/4 with a limit of 0, and the second limit retrain for die A at 7/8 with a limit of 2 and die B at 8/31 with a limit of 3. A listed known issue counts as its known failure whatever check it fails on. The error-counter comparison with the wire is skipped for a die that had a link reset in the case, because the reset clears its counters. The testbench gives each replay run the oldest NAK unanswered for at most 8 link cycles, a margin that is assumed (3 cycles were seen). The unit benches in SystemVerilog have no cycle watchdog, so a mutant that hangs one counts as a survivor after the wall-clock limit. An APB access still waiting when a link reset starts is checked in the register unit bench only, not in the block. The cover point `c_credits_out` is reached at bring-up before any credit is spent, and exhaustion is shown by `c_credits_zero_wait_*`. |
+| Testbench limits | The fabric-reset loss window accepts a message that was still on the wire when the crossings stopped, and no run reaches its bound of 12 messages. A NUL is held to the seq of the next sequenced word or of a later NUL, with a skip allowed only over flits that an ack received 8 link cycles before the NUL covers (no run has needed it), and a NUL followed only by an INIT is not checked. The fabric-port probe flips each valid and ready input of both ports alone and checks the ready, valid and receive outputs, and a two-state probe sees a dependence only where it changes an output in the state at hand. CNT_TIMEOUT is exact only in runs without a retrain and in the replay-limit tests, the testbench takes every NAK's ack as valid, and a NAK that meets a bring-up replay request is reached only by `top_nak_bringup_request`. A low-latency flit body that leaves after link cycles without a new flit is held to the most lenient of its possible build cycles. Limit requests in consecutive link cycles are covered only for die A at 3/4 with a limit of 0, and the second limit retrain for die A at 7/8 with a limit of 2 and die B at 8/31 with a limit of 3. A listed known issue counts as its known failure whatever check it fails on. The error-counter comparison with the wire is skipped for a die that had a link reset in the case, because the reset clears its counters. The testbench gives each replay run the oldest NAK unanswered for at most 8 link cycles, a margin that is assumed (3 cycles were seen). The unit benches in SystemVerilog have no cycle watchdog, so a mutant that hangs one counts as a survivor after the wall-clock limit. An APB access still waiting when a link reset starts is checked in the register unit bench only, not in the block. The cover point `c_credits_out` is reached at bring-up before any credit is spent, and exhaustion is shown by `c_credits_zero_wait_*`. The low-latency checker reports bodies short of the priority when words are corrupted, at PHY delays 24 and 28, with the same counts whether or not the design builds bodies into a full window, so no case runs it with corruption. |
 | Checks left loose | The INIT `exp_seq` is not compared with the sender's receive state, the ack field is held only to at most the last flit sent and never moving back, the nak bit is not checked to follow only a bad CRC or a gap once per episode, and credit fields are bounded but not checked for exact amounts or prompt return. After a link reset, far-die messages freed in the last 16 link cycles before the request may be lost or kept, and the reset die's own lost run need not start at the head of its transmit queue. The incoming loss of a sync error is not anchored, and that of a fabric reset is bounded by the far wire position at the crossing stop. Null placeholders are all alike, so a duplicated placeholder beside a lost one inside an open loss window passes. CNT_NULL_DROP is exact only in the counter cases. Latency bounds are checked only in the latency, low-latency and latency-table cases, at each case's starting ratios. Inside an open loss window the model matches identical null placeholders by trying one explanation at a time, so it can report a false failure. |
 | Assertions that cannot fire here | The X checks of `mh_rf` and `mh_ram_sp` do nothing in two-state Verilator, and their range checks are built only for depths that are not a power of two, which the block does not use. |
 | `apb_reset` reads an internal name | `top_apb_reset_*` reads the register file's acknowledge toggle by its Verilator name, because no port shows a write performed one cycle before a link reset request. |
@@ -477,6 +480,6 @@ The lane repair controller has these known issues.
 | One dead lane can restart an attempt | The far-restart rule counts only the lanes locked so far, so when the first lane to lock falls before any other locks, the attempt restarts. The restart count stays bounded. Found by the model's writer by reasoning. |
 | TRAIN_TIMEOUT against TEST_FRAMES | An attempt times out before its evaluation when TRAIN_TIMEOUT is shorter than the lock wait and the test, which at the default of 16,384 happens for TEST_FRAMES above about 1,980. The register file does not check the relation. |
 | Two mutants waived | m34 and m45 are waived as equivalent by reasoning, with the reasons in `dv/mutants/table.tsv`, because their miters did not decide within 20 minutes of abc pdr. |
-| Testbench limits | The first-read rule that kills m40 depends on the vote timing of the case's seed, and the cut-short APB write that kills m33 shows only at the fastest of the three APB clocks tried. `o_irq` and the timeout restart are checked within windows of a few cycles, because the ports do not show the cycle of the event. The cover points of failed attempts follow the testbench's own reading of the cause, which cannot tell FAR_RESTART from LANE_DOWN in the cycles after RX_DONE. The deskew order check is exercised on clean lanes only. The two-adapter cases use one dead lane in one direction, and at PHY delays above 22 the adapter sees more than its specified 32 link cycles. `make lint` checks the lane block at SPARE_LANES 2, and the builds at 0 and 4 are only those of the tests. |
+| Testbench limits | The first-read rule that kills m40 depends on the vote timing of the case's seed, and the cut-short APB write that kills m33 shows only at the fastest of the three APB clocks tried. `o_irq` and the timeout restart are checked within windows of a few cycles, because the ports do not show the cycle of the event. The cover points of failed attempts follow the testbench's own reading of the cause, which cannot tell FAR_RESTART from LANE_DOWN in the cycles after RX_DONE. The deskew order check is exercised on clean lanes only. The two-adapter cases use one dead lane in one direction, and at PHY delays above 22 the adapter sees more than its specified 32 link cycles. `make lint` checks the lane block at SPARE_LANES 2, and the builds at 0 and 4 are only those of the tests. The configuration-write cases know the link cycle of a write only to within its APB access, about 24 cycles, and take the earliest evaluation as the lock wait plus the test frames, which the specification does not state. Their TRAIN_TIMEOUT, LANE_DISABLE and ERR_LIMIT checks have not been seen to fail, because no design fault of that kind was at hand. |
 | CI run time over its targets | `.ci/run` of both blocks took 44.1 minutes on six cores, and 75.7 on two up to the start of its mutants, which by their processor time add about 32 more (revision bbaaf13, Build and test, CI run time), against 35 minutes on eight cores and 100 on two. No eight-core run was made. Two measurements were made, the second with both blocks. The adapter alone took 27.2 minutes on eight cores and 102.7 on two. The cost is in the lane testbench builds, which are not split for ccache, in the 30 lane mutants that rebuild it, and in the longest crossing proofs. |
 | APB reset crossing | The three link-domain flops that carry the APB reset into the register file have no reset of their own, and the hold of six handshake echoes rests on a worst-case argument in the RTL, not on a metastability test. |
