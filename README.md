@@ -174,7 +174,7 @@ each mutant copy drops its build output once its test has run, which keeps
 
 | Target | Requirement or specification | Measured | Make target, case |
 |---|---|---|---|
-| Uncontended latency, PHY delay excluded, 36 ratio pairs of 1/1, 7/8, 1/4, 31/32, 8/31 and 1/2 | at most 8T plus 2 fabric cycles, both readings | every pair below 8T + T_fabB, the worst 11.173 T at 31/32 to 8/31 (bound 11.875 T) | `make latency` |
+| Uncontended latency, PHY delay excluded, 36 ratio pairs of 1/1, 7/8, 1/4, 31/32, 8/31 and 1/2 | at most 8T plus 2 fabric cycles, both readings | every pair below 8T + T_fabB, the worst 11.056 T at 31/32 to 8/31 (bound 11.875 T) | `make latency` |
 | Repeated uncontended messages at one ratio pair and sync phase | identical latency | identical | `make test`, `top_latency_*` |
 | Payload beats carrying data, 7/8, both channels saturated, PHY delay 8 | at least 97% over 20,000 flits | 100.00% over 22,000 flits per direction | `make test`, `top_throughput_7_8_d8` |
 | The same at PHY delay 12 | at least 97% | 100.00% over 22,000 flits per direction | `make test`, `top_throughput_7_8_d12` |
