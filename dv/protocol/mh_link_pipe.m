@@ -14,6 +14,9 @@ const
   MSG_IDS: 4;
   PHY_DELAY: 1;
   EPISODE_ANY_WORD: false;
+  CORRUPT_LIMIT: false;
+  CORRUPT_MAX: 1;
+  REPLAY_TIMER: true;
 
 type
   seq_t: 0..SEQ_MOD-1;
@@ -21,6 +24,7 @@ type
   cred_t: 0..RX_MSGS;
   cret_t: 0..CRET_MAX;
   kind_t: enum { W_BAD, W_NUL, W_SEQ };
+  fault_t: enum { F_NONE, F_BAD_OLD_ACK, F_BAD_NEW_ACK };
 
   word_t: record
     valid: boolean;
@@ -72,6 +76,7 @@ var
   b_naked: boolean;  -- B has sent a NAK since its last accept or corrupted word
   a_msgs_in_flight: 0..SEQ_MOD;
   b_cret_in_flight: 0..SEQ_MOD * CRET_MAX;
+  corrupt_count: 0..CORRUPT_MAX;
 
 function seq_add(a: seq_t; b: 0..SEQ_MOD): seq_t;
 begin
@@ -94,9 +99,44 @@ begin
   w.valid := false;
 end;
 
+-- Full window, or one that the leaving flit fills
+function window_closing(next_seq: seq_t; acked: seq_t; taken: boolean): boolean;
+begin
+  return outstanding(next_seq, acked) = SEQ_MOD - 1 |
+         (outstanding(next_seq, acked) = SEQ_MOD - 2 & taken);
+end;
+
+-- The received ack is compared before the CRC check, so a corrupted word counts too
+function window_stall(rx: word_t; next_seq: seq_t; acked: seq_t; taken: boolean): boolean;
+begin
+  return window_closing(next_seq, acked, taken) & !(rx.valid & rx.ack != acked);
+end;
+
+function a_takes(): boolean;
+begin
+  return !a_replaying & a_body_valid & outstanding(a_next_seq, a_acked) < SEQ_MOD - 1;
+end;
+
+function b_takes(): boolean;
+begin
+  return b_body_valid & outstanding(b_next_seq, b_acked) < SEQ_MOD - 1;
+end;
+
+function a_build_stall(): boolean;
+begin
+  return window_stall(a_rx_word, a_next_seq, a_acked, a_takes());
+end;
+
+function b_build_stall(): boolean;
+begin
+  return window_stall(b_rx_word, b_next_seq, b_acked, b_takes());
+end;
+
 -- Advance both ends by one link cycle
-procedure cycle(offer: boolean; corrupt: boolean; timeout: boolean; deliver: boolean);
+procedure cycle(offer: boolean; fault: fault_t; timeout: boolean; deliver: boolean);
 var
+  a_stall: boolean;
+  b_stall: boolean;
   b_accept: boolean;
   b_accept_msg: id_t;
   b_pop: boolean;
@@ -116,6 +156,10 @@ var
   a_ack_out: seq_t;
   b_ack_out: seq_t;
 begin
+  -- Decide the body builds from the registered window and received words
+  a_stall := a_build_stall();
+  b_stall := b_build_stall();
+
   -- Take the fresh ack fields from the registered expected seqs
   a_ack_out := seq_add(a_exp, SEQ_MOD - 1);
   b_ack_out := seq_add(b_exp, SEQ_MOD - 1);
@@ -189,7 +233,7 @@ begin
   b_word_nxt.valid := true;
   b_word_nxt.ack := b_ack_out;
   b_word_nxt.nak := false;
-  b_body_taken := b_body_valid & outstanding(b_next_seq, b_acked) < SEQ_MOD - 1;
+  b_body_taken := b_takes();
   if b_body_taken then
     b_word_nxt.kind := W_SEQ;
     b_word_nxt.seq := b_next_seq;
@@ -203,7 +247,7 @@ begin
 
   -- B stage 1: credit return body from the registered count
   if !b_body_valid | b_body_taken then
-    if b_cred_owed > 0 then
+    if b_cred_owed > 0 & !b_stall then
       b_body_valid := true;
       b_body_cret := b_cred_owed > CRET_MAX ? CRET_MAX : b_cred_owed;
       b_cred_owed := b_cred_owed - b_body_cret;
@@ -255,7 +299,7 @@ begin
       a_word_nxt.kind := W_NUL;
       a_word_nxt.seq := a_replay_ptr;
     end;
-  elsif a_body_valid & outstanding(a_next_seq, a_acked) < SEQ_MOD - 1 then
+  elsif a_takes() then
     a_body_taken := true;
     a_word_nxt.kind := W_SEQ;
     a_word_nxt.seq := a_next_seq;
@@ -283,7 +327,7 @@ begin
   end;
 
   -- A replay trigger: NAK or timeout, counted once
-  a_trigger := a_nak_in | (timeout & !a_replaying & outstanding(a_next_seq, a_acked) > 0);
+  a_trigger := a_nak_in | (REPLAY_TIMER & timeout & !a_replaying & outstanding(a_next_seq, a_acked) > 0);
   a_acked := a_acked_nxt;
   a_next_seq := a_next_seq_nxt;
   if a_trigger then
@@ -309,7 +353,7 @@ begin
   -- A stage 1: pack spends a credit from the registered count
   a_spend := false;
   if !a_body_valid | a_body_taken then
-    if offer & a_rem_cred > 0 then
+    if offer & a_rem_cred > 0 & !a_stall then
       a_spend := true;
       a_body_valid := true;
       a_body_msg := a_next_id;
@@ -327,10 +371,15 @@ begin
   -- PHY and stage 3 input registers
   a_rx_word := phy_ba[PHY_DELAY];
   b_rx_word := phy_ab[PHY_DELAY];
-  if corrupt & b_rx_word.valid then
+  -- Corrupt the word, keeping an ack field equal to or unlike the last applied ack
+  if fault != F_NONE & b_rx_word.valid & !(CORRUPT_LIMIT & corrupt_count = CORRUPT_MAX) then
+    if CORRUPT_LIMIT then
+      corrupt_count := corrupt_count + 1;
+    end;
     undefine b_rx_word;
     b_rx_word.valid := true;
     b_rx_word.kind := W_BAD;
+    b_rx_word.ack := fault = F_BAD_NEW_ACK ? seq_add(b_acked, 1) : b_acked;
   end;
   for i: 1..PHY_DELAY do
     if i < PHY_DELAY then
@@ -391,14 +440,15 @@ begin
   b_naked := false;
   a_msgs_in_flight := 0;
   b_cret_in_flight := 0;
+  corrupt_count := 0;
 end;
 
-ruleset offer: boolean; corrupt: boolean; timeout: boolean; deliver: boolean do
+ruleset offer: boolean; fault: fault_t; timeout: boolean; deliver: boolean do
   rule "link cycle"
     true
   ==>
   begin
-    cycle(offer, corrupt, timeout, deliver);
+    cycle(offer, fault, timeout, deliver);
   end;
 end;
 
@@ -407,13 +457,17 @@ invariant "credits conserved"
   a_rem_cred + (a_body_valid ? 1 : 0) + a_msgs_in_flight +
   b_rx_count + b_cred_owed + (b_body_valid ? b_body_cret : 0) + b_cret_in_flight = RX_MSGS;
 
+-- A sees no corrupted word, so only a new ack lets it build into a closing window
+invariant "A holds no body in a full window"
+  !(a_body_valid & outstanding(a_next_seq, a_acked) = SEQ_MOD - 1);
+
 liveness "messages keep arriving"
   b_next_accept = 0 & b_rx_count = 0;
 
 -- Collisions that must be reachable
 cover "credit spend and return in one cycle"
   a_rx_word.valid & a_rx_word.kind = W_SEQ & a_rx_word.cret > 0 &
-  a_rem_cred > 0 & (!a_body_valid | (!a_replaying & outstanding(a_next_seq, a_acked) < SEQ_MOD - 1));
+  a_rem_cred > 0 & (!a_body_valid | a_takes()) & !a_build_stall();
 
 cover "ack arrives as a replay starts"
   a_rx_word.valid & seq_dist(a_acked, a_rx_word.ack) > 0 & a_rx_word.nak;
@@ -426,3 +480,10 @@ cover "episode ended by a NUL at exp"
 
 cover "NAK when a timeout is possible"
   a_rx_word.valid & a_rx_word.nak & !a_replaying & outstanding(a_next_seq, a_acked) > 0;
+
+-- Full-window cases that must be reachable
+cover "build held in a closing window"
+  a_rem_cred > 0 & (!a_body_valid | a_takes()) & a_build_stall();
+
+cover "body built early on a corrupted word"
+  b_body_valid & outstanding(b_next_seq, b_acked) = SEQ_MOD - 1;
