@@ -937,7 +937,12 @@ the receiver sends a second NAK only after a new corrupted word or an accept,
 and covers a good NUL at exp that ends an episode. ``make model`` runs it once
 more with episodes that end on any good word, and passes only if that run
 sends such a second NAK. Liveness is checked as "from every reachable state,
-all messages can be delivered once faults stop".
+all messages can be delivered once faults stop". The pipeline model also
+includes the full-window build stall of Arbitration, with a corrupted word
+whose ack may differ from the last one applied. Its two credits never fill the
+window, so ``make model`` runs it once more with four credits, one corrupted
+word, no replay timer and no liveness check, and passes only if a build is
+held and a corrupted word lets a body be built into a full window.
 
 The message model has no timer for the quiet window. It lets the window end
 at any point after the far side has received an INIT of the current bring-up
