@@ -942,7 +942,14 @@ includes the full-window build stall of Arbitration, with a corrupted word
 whose ack may differ from the last one applied. Its two credits never fill the
 window, so ``make model`` runs it once more with four credits, one corrupted
 word, no replay timer and no liveness check, and passes only if a build is
-held and a corrupted word lets a body be built into a full window.
+held and a corrupted word lets a body be built into a full window. With the
+replay timer added, that run fails: a replay resends flits that the receiver
+has already accepted, and one that lags exp by more than half the sequence
+space reads as a gap, so the receiver sends a NAK without a new loss. In the
+design that takes a replay of over 32 accepted flits, as after a NAK for a
+corrupted idle word that reaches the sender after a long burst. It costs a
+replay and leaves a loss within the false episode to the replay timeout, and
+it loses or repeats no message.
 
 The message model has no timer for the quiet window. It lets the window end
 at any point after the far side has received an INIT of the current bring-up
