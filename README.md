@@ -459,6 +459,7 @@ The adapter has these known issues.
 |---|---|
 | Hold at BC before placement | `make synth` reports -1.9 ps of hold slack at BC on replay-RAM data pins, before clock-tree synthesis and hold repair. |
 | Low-latency class at PHY delay 30 to 32 | `top_lowlat_d32` fails (`make test`, listed known issue). With the far die's stream at full rate, every word of the near die returns credits, and from D = 30 the acknowledgement round trip exceeds the 63-flit replay window, which then stays full. A low-latency message waits for it to open and arrives one link cycle over its bound: 9 link cycles against the bound below 9 at 1/1 and D = 30 and 32, and 10 at D = 31, which is still within the requirement's 8 link cycles plus 2 fabric cycles. The case passes at PHY delays up to 29 (`top_lowlat_d29`). |
+| Replayed duplicates read as a gap | The receiver tells a gap from a duplicate by the sequence distance from exp, so a replayed flit that it has already accepted and that lags exp by more than 32 reads as a gap, and it sends a NAK without a new loss. A replay of over 32 accepted flits happens when a NAK for a corrupted idle word reaches the sender after a long burst, at PHY delays of about 14 and more at full rate. The false episode costs a replay and leaves a loss inside it to the replay timeout, and no message is lost or repeated. Found by the pipeline model's run with four credits and the replay timer (`make model`, `pipe_full_window_timer`, a listed failing run) and carried to the RTL by reasoning, not simulated. |
 | Recovery stalls | A flit whose NAK is corrupted too waits for the replay timeout, which stalled the ports of die B for up to 280 link cycles in `top_ratio_change_replay_s2050` (`make test`). No figure of the specification bounds such a stall. The ratio-change tests report it apart from the change's own stall. |
 | Ratio-change stall attribution | The Ratio change section of the specification sets every replay recovery apart from a change's stall, NAK replays included, and counts a gap that waited on a recovery before the apply only from the apply, because the change neither causes nor shortens a recovery. An earlier version of the rule set apart only recoveries that the replay timeout ended and counted such a gap from its beginning. Under that rule 7 of 40 seeds (100 to 139) of `ratio_change_replay`, 3 of 20 of `ratio_change_replay_8_31` and 37 of 42,020 soak seeds exceeded 96 link cycles, the longest gap 374.7 link cycles, all with replays in flight. `top_ratio_change_replay_s111`, `_s112` and four cases cut down from the soak keep such seeds in `make test`. |
 | Bring-up assumptions | The quiet window assumes in-order delivery, a PHY delay of at most 32 link cycles, and held words delivered within that delay after link-up (the specification, section Bring-up). Each bring-up takes 128 link cycles longer. |
