@@ -221,26 +221,38 @@ list.
 `make synth` maps the whole block to ASAP7, with the replay buffer on two
 fakeram7_64x256 macros, and times the netlist at both corners before
 placement, so without wire delay and with ideal clocks. The figures below come
-from the RTL of revision c4ba3fa.
+from the RTL of revision e64ad0b, which is the present RTL.
 
 | Figure (`make synth`) | Value |
 |---|---|
-| Cells / flip-flops / macros | 205,607 / 32,673 / 2 fakeram7_64x256 |
-| Worst setup slack, WC / BC | +400.8 ps / +518.9 ps |
-| Worst hold slack, WC / BC | +47.9 ps / -1.9 ps (total -641.9 ps) |
-| Worst register-to-register setup slack at WC, link / fabric / link to fabric / fabric to link | +1,648.6 / +2,310.1 / +2,254.1 / +2,286.2 ps |
+| Cells / flip-flops / macros | 299,281 / 49,455 / 2 fakeram7_64x256 |
+| Worst setup slack, WC / BC | +397.3 ps / +508.3 ps |
+| Worst hold slack, WC / BC | +47.9 ps / -1.9 ps (total -722.0 ps) |
+| Worst register-to-register setup slack at WC, link / fabric / link to fabric / fabric to link | +1,577.4 / +2,331.9 / +2,253.7 / +2,183.9 ps |
+| Worst hold slack between the link and fabric clocks, WC / BC, link to fabric and fabric to link | +62.3 / +10.1 ps and +69.9 / +13.0 ps |
 | Worst setup slack at WC, APB to link / link to APB (bounded to one link period) | +2,956.0 / +2,946.3 ps |
+
+The constraints charge 55 ps of setup and 40 ps of hold uncertainty to every
+path between the link and fabric clocks, 15 ps of setup uncertainty within
+each of them, and time the APB clock at 200 MHz. `syn/sta.tcl` reads the
+uncertainty, capture edge and crossing bound back from the worst path of each
+clock pair and fails the run where one differs from the constraints. No
+endpoint between the link and fabric clocks has negative hold slack at either
+corner. The two tightest, +10.1 ps and +13.0 ps at BC, are synchronizer inputs
+in mh_rseq with over 1,600 ps of setup slack, which layout hold repair
+covers.
 
 The worst setup path runs from `i_lnk_sync` to `o_ratio_load`, a
 port-to-port path that holds the ratio strobe back in a link cycle whose sync
 pulse is wrong, with 20% of the period left to it by the port delays. The next
 ones run from `i_fab_rst_n` to the fabric ports' valid and ready outputs,
-through the gates that close the ports in reset. The hold misses at BC all end
-on replay-RAM data pins (`wd_in`, hold 50 ps), before clock-tree synthesis and
-hold repair. The APB clock is unrelated to the PLL, so its crossings are cut
-for hold and held to one link period for setup, which is shorter than the
-synchronizer delay that the toggle handshake leaves before the far side
-samples the request or response fields.
+through the gates that close the ports in reset. The hold misses at BC all
+end on 463 replay-RAM data pins (`wd_in`, hold 50 ps), before clock-tree
+synthesis and hold repair, and no other endpoint misses hold (an OpenSTA query
+of the same netlist). The APB clock is unrelated to the PLL, so its crossings are cut
+for hold and held for setup to the shorter of one link period and two APB
+periods, which is shorter than the synchronizer delay that the toggle
+handshake leaves before the far side samples the request or response fields.
 
 `make synth-units` synthesizes each unit alone with the same script,
 configuration and constraints, and a unit with parameters takes the values
@@ -457,7 +469,7 @@ The adapter has these known issues.
 
 | Item | Reason |
 |---|---|
-| Hold at BC before placement | `make synth` reports -1.9 ps of hold slack at BC on replay-RAM data pins, before clock-tree synthesis and hold repair. |
+| Hold at BC before placement | `make synth` reports -1.9 ps of hold slack at BC on 463 replay-RAM data pins, before clock-tree synthesis and hold repair. |
 | Low-latency class at PHY delay 30 to 32 | `top_lowlat_d32` fails (`make test`, listed known issue). With the far die's stream at full rate, every word of the near die returns credits, and from D = 30 the acknowledgement round trip exceeds the 63-flit replay window, which then stays full. A low-latency message waits for it to open and arrives one link cycle over its bound: 9 link cycles against the bound below 9 at 1/1 and D = 30 and 32, and 10 at D = 31, which is still within the requirement's 8 link cycles plus 2 fabric cycles. The case passes at PHY delays up to 29 (`top_lowlat_d29`). |
 | Replayed duplicates read as a gap | The receiver tells a gap from a duplicate by the sequence distance from exp, so a replayed flit that it has already accepted and that lags exp by more than 32 reads as a gap, and it sends a NAK without a new loss. A replay of over 32 accepted flits happens when a NAK for a corrupted idle word reaches the sender after a long burst, at PHY delays of about 14 and more at full rate. The false episode costs a replay and leaves a loss inside it to the replay timeout, and no message is lost or repeated. Found by the pipeline model's run with four credits and the replay timer (`make model`, `pipe_full_window_timer`, a listed failing run) and carried to the RTL by reasoning, not simulated. |
 | Recovery stalls | A flit whose NAK is corrupted too waits for the replay timeout, which stalled the ports of die B for up to 280 link cycles in `top_ratio_change_replay_s2050` (`make test`). No figure of the specification bounds such a stall. The ratio-change tests report it apart from the change's own stall. |
