@@ -415,14 +415,18 @@ message with the adapter's own model. The test plan is
 
 `make synth BLOCK=lane` maps the block at SPARE_LANES 2 to ASAP7 and times
 it before placement at 320 MHz, with 40% of the period outside the block as
-the maximum and 5% as the minimum delay of every port. On the RTL of revision
-b002b57, which is the present lane RTL, it has 70,820 cells and 12,644 flip-flops, with worst setup slack of
-+1,063.8 ps at WC and +1,487.1 ps at BC and worst hold slack of +73.8 ps at
-WC and +36.7 ps at BC. The deepest paths start at input ports
-(`i_lane_rx_ok` to the far-restart register). At SPARE_LANES 0 the block has
-61,393 cells (revision fb7ed5f). `make synth-units BLOCK=lane` gives the units
-alone (revision d482f62, whose unit logic differs from b002b57 only in
-`mh_lane_train` and `mh_lane_regs`).
+the maximum and 5% as the minimum delay of every port, under the same clock
+constraints as the adapter (15 ps of setup uncertainty on the link clock, the
+APB clock at 200 MHz). On the RTL of revision d2f0dac, which is the present
+lane RTL, it has 71,143 cells and 12,657 flip-flops, with worst setup slack of
++1,071.7 ps at WC and +1,486.0 ps at BC and worst hold slack of +73.8 ps at
+WC and +36.7 ps at BC. The APB crossings have +2,956.1 ps (APB to link) and
++2,919.3 ps (link to APB) against one link period at WC. The deepest paths
+start at input ports (`i_lane_rx_ok` to the far-restart register). At
+SPARE_LANES 0 the block has 61,393 cells (revision fb7ed5f).
+`make synth-units BLOCK=lane` gives the units alone (revision d482f62, whose
+unit logic differs from the present RTL in `mh_lane_train`, `mh_lane_regs` and
+the test-length register of `mh_lane_rx`).
 
 | Unit (`make synth-units BLOCK=lane`) | In the block | Cells | Flip-flops |
 |---|---|---|---|
@@ -438,8 +442,10 @@ alone (revision d482f62, whose unit logic differs from b002b57 only in
 The block is past the 40,000-cell limit of one layout run even at
 SPARE_LANES 0, so it will be laid out unit by unit like the adapter. No lane
 layout has been run yet. `make gate BLOCK=lane` passed on the netlist of
-revision d482f62, whose lane RTL differs from the present one only in the
-lower limit of TEST_FRAMES and one comparison of the training unit: reset from X in Icarus leaves every output known with every
+revision d482f62, whose lane RTL differs from the present one in the lower
+limit of TEST_FRAMES, one comparison of the training unit and the register
+that holds TEST_FRAMES for an attempt. It was not run on the present netlist.
+On that netlist, reset from X in Icarus leaves every output known with every
 transmitter off, `o_link_up`, `o_rx_valid` and `o_irq` low and the first
 transmitter on 131 cycles after reset, the ID reads 0x4D4C0100, and
 `lane_clean_d8` passes on the netlist in Verilator (6,348 link cycles).
@@ -466,7 +472,7 @@ The lane repair controller has these known issues.
 
 | Item | Reason |
 |---|---|
-| No layout yet | The block has 70,820 cells at SPARE_LANES 2 and 61,393 at SPARE_LANES 0 (`make synth BLOCK=lane`), past the 40,000-cell limit of one layout run, so `make pnr BLOCK=lane` stops after synthesis. The layout will run unit by unit, and `mh_lane_rx` alone is past the limit too, so its sub-units will run instead. |
+| No layout yet | The block has 71,143 cells at SPARE_LANES 2 and 61,393 at SPARE_LANES 0 (`make synth BLOCK=lane`), past the 40,000-cell limit of one layout run, so `make pnr BLOCK=lane` stops after synthesis. The layout will run unit by unit, and `mh_lane_rx` alone is past the limit too, so its sub-units will run instead. |
 | Lane proofs not in `make formal` yet | The SymbiYosys proofs of the lane maps and the deskew in `formal/mh_lane_map.sby` and `formal/mh_lane_deskew.sby` pass when run by hand with `sby`, but `make formal` and CI do not run them yet. Their property wrappers read internal RTL names, and the aligners run with the hunt off, the lock bits and phases as free fixed inputs, and no attempt end, so the proofs leave out lock and restarts. |
 | Model written beside the RTL | The rumur model of the training exchange and the training RTL were written at the same time from the same rules, not the model first. Its one counterexample to the rules, two sides restarting each other without end when the test is shorter than a far lock wait, led to the lower limit of 96 on TEST_FRAMES. Liveness is checked with one fault on 4 lanes, and two faults only for the invariants and the restart count on 3 lanes. The model leaves out bit slip, deskew, the test counters and the frame number (the specification, section Model-checked rules). |
 | SOD in data after a missed SOD | A receiver that missed SOD on more than 7 of its 16 selected lanes takes a later data word that carries SOD_WORD on 9 or more of them as SOD until its timeout, and data mode then starts in the middle of the far stream (the specification, section Known issues). Found while writing the specification, not simulated. |
