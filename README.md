@@ -237,38 +237,37 @@ handshake leaves before the far side samples the request or response fields.
 
 `make synth-units` synthesizes each unit alone with the same script,
 configuration and constraints, and a unit with parameters takes the values
-that the block gives it. The rows of mh_rseq, mh_probe and mh_retry come from
-the RTL of revision c4ba3fa, and the others from revision 8507030, whose RTL
-of those units differs from c4ba3fa only in comments, assertions and named
-widths.
+that the block gives it. The rows of mh_unpack, mh_unpack_rxbuf, mh_pack,
+mh_pack_arb, mh_retry and mh_regs come from the present RTL (revision
+6517588), mh_rseq and mh_probe from revision c4ba3fa, and the others from
+revision 8507030. The RTL of those units differs from the present one only in
+comments, assertions and named widths, and their rows were taken without the
+clock uncertainty, which changes timing but not the cell count.
 
 | Unit (`make synth-units`) | In the block | Cells | Flip-flops |
 |---|---|---|---|
-| mh_unpack | 1 | 102,091 | 16,857 |
-| mh_unpack_rxbuf | 2 in mh_unpack | 50,877 | 8,356 |
-| mh_pack | 1 | 40,912 | 5,121 |
+| mh_unpack | 1 | 195,731 | 33,635 |
+| mh_unpack_rxbuf | 2 in mh_unpack | 96,885 | 16,681 |
+| mh_pack | 1 | 41,267 | 5,125 |
 | mh_pack_txq | 2 in mh_pack | 17,530 | 2,280 |
-| mh_pack_arb | 1 in mh_pack | 1,563 | 97 |
+| mh_pack_arb | 1 in mh_pack | 1,624 | 97 |
 | mh_xing (271-bit slots) | 4 | 5,375 | 1,100 |
 | mh_chan, message / stream | 1 each | 10,142 / 10,522 | 2,090 / 2,104 |
-| mh_retry | 1 | 10,378 | 585 |
+| mh_retry | 1 | 10,228 | 585 |
 | mh_crc32 | 2 in mh_retry | 3,494 | 0 |
-| mh_regs | 1 | 6,555 | 752 |
+| mh_regs | 1 | 6,452 | 752 |
 | mh_probe | 1 | 1,492 | 161 |
 | mh_rseq | 1 | 1,041 | 122 |
 | mh_lctl | 1 | 751 | 556 |
 | mh_rstc | 1 | 276 | 18 |
 
-The buffers cost 87% of the cells and 91% of the flip-flops. The two receive
-buffers take 101,754 cells and 16,712 flip-flops, about six cells per stored
-bit, because every bank is eight-way written and read through a 16-row
-multiplexer. The two transmit queues take 35,060 cells, the four crossings
-21,500, and the two channels with their fabric-side receive buffers 20,664.
-The receive buffers and transmit queues keep their storage in the flop
-register file `mh_rf`, and the replay buffer sits in the macros. Removing
-fields that one channel never uses and counters wider than their range saved
-372 flip-flops in the RTL, but the flow had already removed most of them, so
-its count did not fall.
+The buffers cost 91% of the cells and 94% of the flip-flops. The two receive
+buffers of 256 beats take 193,770 cells and 33,362 flip-flops, about six
+cells per stored bit, because every bank is eight-way written and read through
+a 32-row multiplexer. The two transmit queues take 35,060 cells, the four
+crossings 21,500, and the two channels with their fabric-side receive buffers
+20,664. The receive buffers and transmit queues keep their storage in the flop
+register file `mh_rf`, and the replay buffer sits in the macros.
 
 ## Adapter physical layout
 
