@@ -10,11 +10,15 @@ replay and per-channel credits. Each die runs its fabric clock at its own ratio
 p/q of the 320 MHz link clock (1/4 to 1, q up to 32), and data crosses between
 the clocks through scheduled lockstep crossings with no asynchronous FIFO.
 
-The adapter is at release 1.0. Its RTL has every feature in the table below,
-the known-issues list holds no data corruption and no hang, every unit run of
-`make pnr` has passed on logic equal to the present RTL, and `.ci/run` passes
-on a clean clone. The lane repair controller, `mh_lane_repair`, is described
-in its own section below. It is built and tested, but not yet laid out.
+The adapter's RTL has every feature in the table below, and the known-issues
+list holds no data corruption and no hang. Release 1.0 passed `make pnr` in
+every unit run. The present RTL has receive buffers of 256 beats per channel,
+which carry full rate to a PHY delay of 28, and builds no flit body into a full
+replay window. The laid-out units whose logic changed, mh_retry, mh_pack_arb
+and mh_regs, have passed `make pnr` again under the present clock
+constraints, the receive buffer's run on the present RTL has not finished (see
+Known issues), and `.ci/run` passes on a clean clone. The lane repair controller, `mh_lane_repair`, is described in its
+own section below. It is built and tested, but not yet laid out.
 
 ```
  fabric clock (p/q)                  link clock (320 MHz)                          PHY
@@ -276,48 +280,51 @@ the same `syn/config.mk` and `syn/constraints.sdc` as `make synth`, because
 the block is past the flow's limit of 40,000 cells for one run.
 `syn/pnr_check.tcl` fails a run on an unrouted net, a router DRC violation,
 negative setup or hold slack at WC or BC, a clock or port delay missing from
-the constraints, or a missing report. Both clocks are constrained at 3,125 ps,
-and every port has its own minimum and maximum delay, with 30% of the period
-given to the unit on the far side. mh_pack and mh_unpack are past the limit,
-so their sub-units are run instead, the receive buffer at 64 beats, half its
-depth in the block. A run takes 5 to 75 minutes on four to six cores.
+the constraints, or a missing report. Both PLL clocks are constrained at
+3,125 ps, and every port has its own minimum and maximum delay, with 30% of
+the period given to the unit on the far side. mh_pack and mh_unpack are past
+the limit, so their sub-units are run instead, the receive buffer at 64
+beats, a quarter of its depth in the block. A run takes 5 to 90 minutes on
+four to six cores.
 
-| Run (`make pnr`) | RTL | Cells | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | DRC | Unrouted | Result |
-|---|---|---|---|---|---|---|---|---|---|
-| mh_retry | 30d6d60 | 10,378 | +264.2 | +106.3 | +801.3 | +30.6 | 0 | 0 | pass, same logic as now |
-| mh_chan, message | eee7fa3 | 10,142 | +830.8 | +39.9 | +1,070.2 | +18.1 | 0 | 0 | pass, same logic as now |
-| mh_chan, stream | 390bb21 | 10,522 | +605.2 | +42.9 | +947.9 | +20.2 | 0 | 0 | pass, present RTL |
-| mh_pack_txq | eee7fa3 | 17,530 | +224.4 | +59.6 | +772.1 | +24.2 | 0 | 0 | pass, same logic as now |
-| mh_unpack_rxbuf, 64 beats | eee7fa3 | 29,136 | +791.1 | +60.1 | +1,171.5 | +25.3 | 0 | 0 | pass, same logic as now |
-| mh_pack_arb | c4ba3fa | 1,563 | +150.0 | +48.3 | +759.3 | +22.9 | 0 | 0 | pass, present RTL |
-| mh_xing, 271-bit slots | 390bb21 | 5,375 | +559.0 | +47.1 | +920.8 | +20.9 | 0 | 0 | pass, present RTL |
-| mh_rseq | c4ba3fa | 1,041 | +553.1 | +33.3 | +945.0 | +16.8 | 0 | 0 | pass, present RTL |
-| mh_rstc | c4ba3fa | 276 | +1,077.3 | +54.0 | +1,175.2 | +27.6 | 0 | 0 | pass, present RTL |
-| mh_regs | eee7fa3 | 6,555 | +1,109.5 | +41.8 | +1,704.1 | +19.0 | 0 | 0 | pass, same logic as now |
-| mh_lctl | 961c4ed | 751 | +1,764.9 | +6.8 | +1,993.8 | +10.0 | 0 | 0 | pass, same logic as now |
-| mh_probe | c4ba3fa | 1,492 | +1,293.8 | +46.5 | +1,782.1 | +23.8 | 0 | 0 | pass, present RTL |
+| Run (`make pnr`) | RTL | Constraints | Cells | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | DRC | Unrouted | Result |
+|---|---|---|---|---|---|---|---|---|---|---|
+| mh_retry | f1321ac | present | 10,228 | +279.8 | +116.4 | +790.7 | +43.0 | 0 | 0 | pass, present RTL |
+| mh_pack_arb | f1321ac | present | 1,624 | +77.2 | +49.7 | +703.8 | +23.5 | 0 | 0 | pass, present RTL |
+| mh_regs | f1321ac | present | 6,452 | +1,072.2 | +43.3 | +1,652.6 | +18.9 | 0 | 0 | pass, present RTL |
+| mh_rseq | 79ae22a | present | 1,041 | +539.2 | +33.1 | +930.6 | +16.7 | 0 | 0 | pass, present RTL |
+| mh_chan, message | 79ae22a | present | 10,142 | +815.8 | +39.9 | +1,056.2 | +19.7 | 0 | 0 | pass, present RTL |
+| mh_xing, 271-bit slots | 79ae22a | 40 ps of setup between the clocks | 5,375 | +653.9 | +46.4 | +951.8 | +19.8 | 0 | 0 | pass, present RTL |
+| mh_unpack_rxbuf, 64 beats | eee7fa3 | before the uncertainty | 29,136 | +791.1 | +60.1 | +1,171.5 | +25.3 | 0 | 0 | pass on six-bit credit counts, not run on the present RTL |
+| mh_chan, stream | 390bb21 | before the uncertainty | 10,522 | +605.2 | +42.9 | +947.9 | +20.2 | 0 | 0 | pass, present RTL |
+| mh_pack_txq | eee7fa3 | before the uncertainty | 17,530 | +224.4 | +59.6 | +772.1 | +24.2 | 0 | 0 | pass, same logic as now |
+| mh_rstc | c4ba3fa | before the uncertainty | 276 | +1,077.3 | +54.0 | +1,175.2 | +27.6 | 0 | 0 | pass, present RTL |
+| mh_lctl | 961c4ed | before the uncertainty | 751 | +1,764.9 | +6.8 | +1,993.8 | +10.0 | 0 | 0 | pass, same logic as now |
+| mh_probe | c4ba3fa | before the uncertainty | 1,492 | +1,293.8 | +46.5 | +1,782.1 | +23.8 | 0 | 0 | pass, present RTL |
 
-A run marked present RTL was made on the RTL of this release. A run marked
-same logic comes from an earlier revision whose RTL of that unit
-differs from the present one only in comments, assertions, formatting and
-named widths of the same value (for mh_retry and mh_pack_arb a Yosys
-equivalence check of the synthesized logic before and after the named widths
-passed). The runs of mh_chan for the stream channel (86 minutes) and of
-mh_xing with the 271-bit transmit slot (37 minutes) were repeated on revision
-390bb21, whose adapter RTL is the present one, with the same configuration
-and constraints as the other runs.
+Present constraints are those of `syn/constraints.sdc` now: 55 ps of setup
+and 40 ps of hold uncertainty between the link and fabric clocks, 15 ps of
+setup uncertainty within each, and the APB clock at 200 MHz. The mh_xing run
+had 40 ps of setup uncertainty between the clocks, so its WC setup slack under
+the present constraints is at least +638.9 ps, and that run was not repeated.
+The runs marked before the uncertainty had none and an APB clock of 100 MHz.
+Each of them is a single-clock unit without APB ports, so the present
+constraints add only the 15 ps of setup jitter, which its WC setup slack
+covers. They were not repeated. A run marked present RTL was made on logic
+equal to the present RTL, and a run marked same logic comes from an earlier
+revision whose RTL of that unit differs from the present one only in
+comments, assertions, formatting and named widths of the same value.
 
-mh_retry passed on its fourth attempt. The first stopped on routing
-congestion beside a macro, fixed with a wider macro halo. The second and third
-missed hold at BC by 6.8 ps and 1.0 ps on a path from an input straight to a
-replay-RAM `wd_in` pin, because the flow repairs hold after global routing but
-not after detailed routing. `syn/config.mk` now repairs hold to a margin of
-60 ps for mh_retry and 20 ps for the other units. The first run of mh_chan for
-the message channel, at 60 ps, stopped in clock-tree synthesis when hold
-repair reached the flow's buffer limit (RSZ-0060), and its second run, at
-20 ps, passed. The mh_xing run used the same 20 ps margin as the other units. mh_regs passed again under the corrected
-APB constraints, which hold its crossings to one link period and time its
-link-side ports in the link domain.
+mh_retry passed on its fourth attempt under the earlier RTL, and on its first
+under the present one. The first stopped on routing congestion beside a
+macro, fixed with a wider macro halo. The second and third missed hold at BC
+by 6.8 ps and 1.0 ps on a path from an input straight to a replay-RAM `wd_in`
+pin, because the flow repairs hold after global routing but not after
+detailed routing. `syn/config.mk` now repairs hold to a margin of 60 ps for
+mh_retry and 20 ps for the other units. The first run of mh_chan for the
+message channel, at 60 ps, stopped in clock-tree synthesis when hold repair
+reached the flow's buffer limit (RSZ-0060), and its second run, at 20 ps,
+passed. The margin counts on top of the clock uncertainty.
 
 The mh_xing run has both clocks at the same period with aligned edges, the
 1/1 case and the tightest, and times the fabric-to-link path from a slot
@@ -455,6 +462,7 @@ The adapter has these known issues.
 
 | Item | Reason |
 |---|---|
+| Receive buffer layout on the present RTL | The `make pnr` run of mh_unpack_rxbuf at 64 beats on the present RTL, whose credit counts are now seven bits wide, had not finished when this was written. The table of Adapter physical layout gives the run on six-bit counts. The units laid out before the clock uncertainty was added (mh_chan for the stream channel, mh_pack_txq, mh_rstc, mh_lctl, mh_probe) and mh_xing, laid out with 40 ps instead of 55 ps of setup uncertainty between the clocks, were not repeated. Their WC setup slack covers the difference. |
 | Hold at BC before placement | `make synth` reports -1.9 ps of hold slack at BC on 463 replay-RAM data pins, before clock-tree synthesis and hold repair. |
 | Low-latency class at PHY delay 30 to 32 | `top_lowlat_d32` fails (`make test`, listed known issue). With the far die's stream at full rate, every word of the near die returns credits, and from D = 30 the acknowledgement round trip exceeds the 63-flit replay window, which then stays full. A low-latency message waits for it to open and arrives one link cycle over its bound: 9 link cycles against the bound below 9 at 1/1 and D = 30 and 32, and 10 at D = 31, which is still within the requirement's 8 link cycles plus 2 fabric cycles. The case passes at PHY delays up to 29 (`top_lowlat_d29`). |
 | Replayed duplicates read as a gap | The receiver tells a gap from a duplicate by the sequence distance from exp, so a replayed flit that it has already accepted and that lags exp by more than 32 reads as a gap, and it sends a NAK without a new loss. A replay of over 32 accepted flits happens when a NAK for a corrupted idle word reaches the sender after a long burst, at PHY delays of about 14 and more at full rate. The false episode costs a replay and leaves a loss inside it to the replay timeout, and no message is lost or repeated. Found by the pipeline model's run with four credits and the replay timer (`make model`, `pipe_full_window_timer`, a listed failing run) and carried to the RTL by reasoning, not simulated. |
