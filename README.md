@@ -191,7 +191,7 @@ of `mh_d2d`. The test plan names the test and cover point of each feature.
 | Crossing proofs with the sequencer and the ratio-change drain | `make formal` | 26 tasks at 7 ratios and through changes between 2/3 and 3/4 and between 1/2 and 1/1, in 537 s at four jobs |
 | Line, branch and cover-point coverage | `make coverage` | 99.8% of lines (1,417 of 1,420), 99.7% of branches (1,478 of 1,482), all 62 cover points of the test plan |
 | Mutants, rounds 1 to 3 of the table | `make mutants` | 27 of 30 killed, m16 proved equivalent by `dv/mutants/proofs/prove_m16.sh`, m12 and m28 waived with the reasons in `dv/mutants/table.tsv` |
-| Link protocol and register crossing models | `make model` | every checker decides within five minutes (the longest in 63 s), and the runs that must fail find their failures |
+| Link protocol and register crossing models | `make model` | every checker decides within five minutes (the longest, the pipeline model with the full-window build stall, in 148 s on a loaded machine), the runs that must fail find their failures, and `pipe_full_window_timer` fails as a listed run (see Known issues, replayed duplicates) |
 | Random soak | none, run by `dv/tests/soak.py` | four soaks and short runs on fixed seeds, 112,688 cases in all, every failure traced, with the counts and causes in the test plan |
 
 Mutants m19 and m20 are not in the table. The line of m19 went when the
@@ -414,7 +414,7 @@ message with the adapter's own model. The test plan is
 | Top-level cases, the aligner unit bench and the two-adapter cases | `make test` | 53 two-controller cases, the aligner and transmitter bench (3 seeds at each of SPARE_LANES 0, 2 and 4) and 2 two-adapter cases, all 56 passing at revision f1321ac, with no known issue |
 | Training exchange model, rumur | `make model` | 2 checkers pass (one fault with liveness on 4 lanes, two faults on 3 lanes) and the 4 seeded faults are found, in about 3 minutes for the lane model |
 | Map and deskew proofs | `sby` by hand, not yet `make formal` | `formal/mh_lane_map.sby` proves the transmit and receive maps at 18 and 20 lanes for any mask, and `formal/mh_lane_deskew.sby` the deskew window, delays and order check at 4 lanes (with the real delay lines) and 6 lanes, all 12 tasks passing, the prove tasks by k-induction at depth 6 (maps) and 10 (deskew), in 94 s and 1,106 s on a loaded machine. They are not yet run by `make formal` (see Known issues), and the block's invariants run as concurrent assertions in every test |
-| Line, branch and cover-point coverage | `make coverage` | 99.5% of lines (1,003 of 1,008) and 99.6% of branches (1,139 of 1,144) of `rtl/mh_lane_*.sv`, and all 27 cover points of the test plan, at revision bbaaf13. The 5 lines left are `default` arms of case statements |
+| Line, branch and cover-point coverage | `make coverage` | 99.5% of lines (1,008 of 1,013) and 99.6% of branches (1,145 of 1,150) of `rtl/mh_lane_*.sv`, and all 27 cover points of the test plan, at revision 8263c9a. The 5 lines left are `default` arms of case statements |
 | Mutants, round 4 of the table | `make mutants` | rows m33 to m62: 27 killed, m60 proved equivalent by `dv/mutants/proofs/prove_m60.sh`, m34 and m45 waived with the reasons in `dv/mutants/table.tsv`. 23 rows were killed in the first run, and m33, m40, m52 and m62 after checks from the specification were added to their named tests |
 
 ### Synthesis
