@@ -50,9 +50,9 @@ link edge that it should meet by up to 40 ps in either direction, of which
 up to 25 ps is static skew between ``i_lnk_clk`` and ``i_fab_clk`` and the
 rest jitter. The period jitter of each clock must stay within 15 ps. The
 timing constraints charge the 40 ps to hold on every path between the two
-clocks, 55 ps to setup on those paths, and 15 ps to setup within each clock. The APB clock may
-run at any frequency up to 200 MHz, at which its logic and the register
-crossing are timed.
+clocks, 55 ps to setup on those paths (the offset and one period of jitter),
+and 15 ps to setup within each clock. The APB clock may run at any frequency
+up to 200 MHz, at which its logic and the register crossing are timed.
 
 .. code-block:: text
 
