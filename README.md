@@ -192,7 +192,7 @@ of `mh_d2d`. The test plan names the test and cover point of each feature.
 | Line, branch and cover-point coverage | `make coverage` | 99.8% of lines (1,417 of 1,420), 99.7% of branches (1,478 of 1,482), all 62 cover points of the test plan |
 | Mutants, rounds 1 to 3 of the table | `make mutants` | 27 of 30 killed, m16 proved equivalent by `dv/mutants/proofs/prove_m16.sh`, m12 and m28 waived with the reasons in `dv/mutants/table.tsv` |
 | Link protocol and register crossing models | `make model` | every checker decides within five minutes (the longest, the pipeline model with the full-window build stall, in 148 s on a loaded machine), the runs that must fail find their failures, and `pipe_full_window_timer` fails as a listed run (see Known issues, replayed duplicates) |
-| Random soak | none, run by `dv/tests/soak.py` | four soaks and short runs on fixed seeds, 112,688 cases in all, every failure traced, with the counts and causes in the test plan |
+| Random soak | none, run by `dv/tests/soak.py` | four soaks and short runs on fixed seeds, 112,688 cases in all on earlier RTL, every failure traced, with the counts and causes in the test plan. On the present RTL, 400 cases of every kind from seed 70001 and 400 of the aimed kinds from seed 71001 all passed |
 
 Mutants m19 and m20 are not in the table. The line of m19 went when the
 transmit queue's storage moved into `mh_rf`, and m32 was drawn in its place.
