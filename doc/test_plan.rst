@@ -932,6 +932,11 @@ soaks below ran on fixed seeds, and every failure was traced.
        950000, 960000 and 980000
      - 8,409
      - none
+   * - on 256-beat receive buffers and the full-window build stall, 70001
+       to 70400 over the default kinds and 71001 to 71400 over the aimed
+       kinds with ``corrupt`` and ``ratio_change``
+     - 800
+     - none
 
 The second soak lifted three testbench limits: NAK replays during a ratio
 change at corruption rates up to one word in 30, split-message link resets at
