@@ -14,10 +14,11 @@ The adapter's RTL has every feature in the table below, and the known-issues
 list holds no data corruption and no hang. Release 1.0 passed `make pnr` in
 every unit run. The present RTL has receive buffers of 256 beats per channel,
 which carry full rate to a PHY delay of 28, and builds no flit body into a full
-replay window. The laid-out units whose logic changed, mh_retry, mh_pack_arb
-and mh_regs, have passed `make pnr` again under the present clock
-constraints, the receive buffer's run on the present RTL has not finished (see
-Known issues), and `.ci/run` passes on a clean clone. The lane repair controller, `mh_lane_repair`, is described in its
+replay window. The laid-out units whose logic changed, mh_retry, mh_pack_arb,
+mh_regs and the receive buffer at 64 beats, have passed `make pnr` again under
+the present clock constraints, and `.ci/run` passes on a clean clone. Some
+units laid out before the clock uncertainty was added were not repeated (see
+Known issues). The lane repair controller, `mh_lane_repair`, is described in its
 own section below. It is built and tested, but not yet laid out.
 
 ```
@@ -292,10 +293,10 @@ four to six cores.
 | mh_retry | f1321ac | present | 10,228 | +279.8 | +116.4 | +790.7 | +43.0 | 0 | 0 | pass, present RTL |
 | mh_pack_arb | f1321ac | present | 1,624 | +77.2 | +49.7 | +703.8 | +23.5 | 0 | 0 | pass, present RTL |
 | mh_regs | f1321ac | present | 6,452 | +1,072.2 | +43.3 | +1,652.6 | +18.9 | 0 | 0 | pass, present RTL |
+| mh_unpack_rxbuf, 64 beats | f1321ac | present | 29,006 | +879.4 | +65.3 | +1,158.2 | +28.6 | 0 | 0 | pass, present RTL |
 | mh_rseq | 79ae22a | present | 1,041 | +539.2 | +33.1 | +930.6 | +16.7 | 0 | 0 | pass, present RTL |
 | mh_chan, message | 79ae22a | present | 10,142 | +815.8 | +39.9 | +1,056.2 | +19.7 | 0 | 0 | pass, present RTL |
 | mh_xing, 271-bit slots | 79ae22a | 40 ps of setup between the clocks | 5,375 | +653.9 | +46.4 | +951.8 | +19.8 | 0 | 0 | pass, present RTL |
-| mh_unpack_rxbuf, 64 beats | eee7fa3 | before the uncertainty | 29,136 | +791.1 | +60.1 | +1,171.5 | +25.3 | 0 | 0 | pass on six-bit credit counts, not run on the present RTL |
 | mh_chan, stream | 390bb21 | before the uncertainty | 10,522 | +605.2 | +42.9 | +947.9 | +20.2 | 0 | 0 | pass, present RTL |
 | mh_pack_txq | eee7fa3 | before the uncertainty | 17,530 | +224.4 | +59.6 | +772.1 | +24.2 | 0 | 0 | pass, same logic as now |
 | mh_rstc | c4ba3fa | before the uncertainty | 276 | +1,077.3 | +54.0 | +1,175.2 | +27.6 | 0 | 0 | pass, present RTL |
@@ -462,7 +463,7 @@ The adapter has these known issues.
 
 | Item | Reason |
 |---|---|
-| Receive buffer layout on the present RTL | The `make pnr` run of mh_unpack_rxbuf at 64 beats on the present RTL, whose credit counts are now seven bits wide, had not finished when this was written. The table of Adapter physical layout gives the run on six-bit counts. The units laid out before the clock uncertainty was added (mh_chan for the stream channel, mh_pack_txq, mh_rstc, mh_lctl, mh_probe) and mh_xing, laid out with 40 ps instead of 55 ps of setup uncertainty between the clocks, were not repeated. Their WC setup slack covers the difference. |
+| Layouts not repeated under the present constraints | The units laid out before the clock uncertainty was added (mh_chan for the stream channel, mh_pack_txq, mh_rstc, mh_lctl, mh_probe) and mh_xing, laid out with 40 ps instead of 55 ps of setup uncertainty between the clocks, were not repeated (`make pnr`, Adapter physical layout). Their WC setup slack covers the difference. |
 | Hold at BC before placement | `make synth` reports -1.9 ps of hold slack at BC on 463 replay-RAM data pins, before clock-tree synthesis and hold repair. |
 | Low-latency class at PHY delay 30 to 32 | `top_lowlat_d32` fails (`make test`, listed known issue). With the far die's stream at full rate, every word of the near die returns credits, and from D = 30 the acknowledgement round trip exceeds the 63-flit replay window, which then stays full. A low-latency message waits for it to open and arrives one link cycle over its bound: 9 link cycles against the bound below 9 at 1/1 and D = 30 and 32, and 10 at D = 31, which is still within the requirement's 8 link cycles plus 2 fabric cycles. The case passes at PHY delays up to 29 (`top_lowlat_d29`). |
 | Replayed duplicates read as a gap | The receiver tells a gap from a duplicate by the sequence distance from exp, so a replayed flit that it has already accepted and that lags exp by more than 32 reads as a gap, and it sends a NAK without a new loss. A replay of over 32 accepted flits happens when a NAK for a corrupted idle word reaches the sender after a long burst, at PHY delays of about 14 and more at full rate. The false episode costs a replay and leaves a loss inside it to the replay timeout, and no message is lost or repeated. Found by the pipeline model's run with four credits and the replay timer (`make model`, `pipe_full_window_timer`, a listed failing run) and carried to the RTL by reasoning, not simulated. |
