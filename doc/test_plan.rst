@@ -1251,16 +1251,19 @@ is seen downstream instead of passing as an idle cycle.
      - Icarus, every flip-flop and macro word X
      - every control output is known from the first edge of its own domain
        that samples its reset low, through 200 link cycles after the release,
-       and an ID read after the release returns 0x4D480100 without PSLVERR
-       within 28 link cycles plus 28 APB cycles
+       every output with a specified reset value has it while its reset is
+       low, and an ID
+       read after the release returns 0x4D480100 without PSLVERR and ends
+       within 28 link cycles plus 28 APB cycles of its setup phase
 
 The testbench builds unchanged against the netlist, because it reaches the
 design through its ports only. Both simulators read the same stock RVT cell
 models of the platform and ``empty.v``.
 
-The reset bench holds all three resets low from time zero for
-floor(2q/p) + 8 link cycles. That covers the longest time a link reset takes
-to take effect and its shortest stay in reset. Each reset is released just
+The reset bench holds all three resets low from time zero for the longer of
+the 16 link cycles of a power-up reset and floor(2q/p) + 8 link cycles, the
+longest time a link reset takes to take effect plus its shortest stay in
+reset. Both give 16 at 1/1 and 1/4. Each reset is released just
 after an edge of its own clock, and the APB clock (100 MHz) is unrelated to
 the other two. The control outputs are checked in the middle of every cycle
 of their domain:
@@ -1272,17 +1275,20 @@ of their domain:
    * - Domain
      - Outputs
    * - link
-     - ``o_phy_tx_valid``, ``o_phy_link_en``, ``o_irq``, ``o_ratio_load``
+     - ``o_phy_tx_valid``, ``o_phy_link_en``, ``o_irq``, ``o_ratio_load``,
+       ``o_ratio_p``, ``o_ratio_q``
    * - fabric
      - ``o_msg_tx_ready``, ``o_msg_rx_valid``, ``o_axis_tx_tready``,
        ``o_axis_rx_tvalid``, ``o_axis_rx_tlast``
    * - APB
      - ``o_apb_pready``, ``o_apb_pslverr``
 
-The bench also expects the fabric ready and valid outputs low at every edge
-that samples the fabric reset low, and PREADY and PSLVERR low at every edge
-that samples the APB reset low. It prints the first 40 unknown samples with
-their edge, and for each output the edges it checked and the first and last
-edge at which it was unknown. The link outputs follow the Resets section of
-the interface specification, which has them quiet from the first edge that
-samples the link reset low.
+The bench also expects the link outputs of this table low and the ratio
+outputs zero at every edge that samples the link reset low, the fabric ready
+and valid outputs low at every edge that samples the fabric reset low, and
+PREADY and PSLVERR low at every edge that samples the APB reset low.
+``o_axis_rx_tlast`` has no specified reset value, and the bench requires only
+that it is known. These are the reset values of the Resets section of the interface
+specification. The bench prints the first 40 unknown or wrong samples with
+their time, and for each output the edges it checked and the first and last
+edge at which it was unknown.

@@ -13,7 +13,8 @@ module mh_gate_reset_tb;
   localparam int LINK = 0;
   localparam int FABRIC = 1;
   localparam int APB = 2;
-  localparam int OUTPUTS = 11;
+  localparam int OUTPUTS = 13;
+  localparam int POWER_UP_RESET = 16;
 
   // Ratio and run length from the command line
   int p = 1;
@@ -105,9 +106,12 @@ module mh_gate_reset_tb;
       .o_irq           (irq)
   );
 
-  // Control outputs, their names and domains
+  // Control outputs, their names and domains. A ratio bus folds into one bit that is unknown
+  // when any of its bits is.
   logic [OUTPUTS-1:0] outputs;
   assign outputs = {
+    ^ratio_p,
+    ^ratio_q,
     phy_tx_valid,
     phy_link_en,
     irq,
@@ -133,9 +137,25 @@ module mh_gate_reset_tb;
       "o_ratio_load",
       "o_irq",
       "o_phy_link_en",
-      "o_phy_tx_valid"
+      "o_phy_tx_valid",
+      "o_ratio_q",
+      "o_ratio_p"
   };
-  int domain_of[OUTPUTS] = '{APB, APB, FABRIC, FABRIC, FABRIC, FABRIC, FABRIC, LINK, LINK, LINK, LINK};
+  int domain_of[OUTPUTS] = '{
+      APB,
+      APB,
+      FABRIC,
+      FABRIC,
+      FABRIC,
+      FABRIC,
+      FABRIC,
+      LINK,
+      LINK,
+      LINK,
+      LINK,
+      LINK,
+      LINK
+  };
   string domain_names[3] = '{"link", "fabric", "APB"};
 
   // Edge counts and the edge of each domain that first sampled its reset low
@@ -227,9 +247,14 @@ module mh_gate_reset_tb;
         if (unknowns[o] == 0) first_unknown[o] = edges[domain];
         last_unknown[o] = edges[domain];
         unknowns[o]++;
-        fail($sformatf("%s is %b after %s edge %0d (the first edge sampling reset low was %0d)",
-                       names[o], outputs[o], domain_names[domain], edges[domain],
-                       first_low[domain]));
+        fail($sformatf(
+             "%s is %b after %s edge %0d (the first edge sampling reset low was %0d)",
+             names[o],
+             outputs[o],
+             domain_names[domain],
+             edges[domain],
+             first_low[domain]
+             ));
       end
     end
   endtask
@@ -237,6 +262,26 @@ module mh_gate_reset_tb;
   always @(negedge lnk_clk) check_domain(LINK);
   always @(negedge fab_clk) check_domain(FABRIC);
   always @(negedge apb_clk) check_domain(APB);
+
+  // Expect quiet link outputs after every edge that samples the link reset low
+  always @(negedge lnk_clk) begin
+    if (!lnk_rst_n && first_low[LINK] != 0 &&
+        (phy_tx_valid !== 1'b0 || phy_link_en !== 1'b0 || irq !== 1'b0 ||
+         ratio_load !== 1'b0 || ratio_p !== '0 || ratio_q !== '0)) begin
+      fail($sformatf(
+           {
+             "a link output is not quiet in the link reset (valid %b, link_en %b,",
+             " irq %b, load %b, ratio %0d/%0d)"
+           },
+           phy_tx_valid,
+           phy_link_en,
+           irq,
+           ratio_load,
+           ratio_p,
+           ratio_q
+           ));
+    end
+  end
 
   // Expect closed ports after every edge that samples a fabric or APB reset low
   always @(negedge fab_clk) begin
@@ -256,24 +301,36 @@ module mh_gate_reset_tb;
   // Read the ID register once every reset has ended, within the wait that the specification
   // allows an access after a link reset
   task automatic read_id();
-    longint deadline;
+    longint bound;
+    longint start;
+    longint finish;
+    bound = 28 * LINK_PERIOD + 28 * APB_PERIOD;
     @(posedge apb_clk);
     #(SETTLE);
     apb_psel  = 1'b1;
     apb_paddr = 12'h000;
-    deadline  = $time + 28 * LINK_PERIOD + 28 * APB_PERIOD;
+
+    // Time the access from the edge that samples its setup phase to the edge that ends it
     @(posedge apb_clk);
+    start = $time;
     #(SETTLE);
     apb_penable = 1'b1;
     do begin
       @(negedge apb_clk);
-    end while (apb_pready !== 1'b1 && $time < deadline);
-    if (apb_pready !== 1'b1) begin
+      finish = $time + APB_PERIOD / 2;
+    end while (apb_pready !== 1'b1 && finish - start <= bound);
+    $display("gate reset: ID read ends %0d ps after its setup phase (bound %0d ps)",
+             finish - start, bound);
+    if (apb_pready !== 1'b1 || finish - start > bound) begin
       fail("the ID read got no PREADY within 28 link cycles plus 28 APB cycles");
       $display("gate reset: ID read got no PREADY (PREADY %b)", apb_pready);
     end else if (apb_pslverr !== 1'b0 || apb_prdata !== ID_VALUE) begin
-      fail($sformatf("the ID read returned %h with PSLVERR %b, expected %h without",
-                     apb_prdata, apb_pslverr, ID_VALUE));
+      fail($sformatf(
+           "the ID read returned %h with PSLVERR %b, expected %h without",
+           apb_prdata,
+           apb_pslverr,
+           ID_VALUE
+           ));
       $display("gate reset: ID read returned %h with PSLVERR %b", apb_prdata, apb_pslverr);
     end else begin
       $display("gate reset: ID read %h", apb_prdata);
@@ -297,12 +354,14 @@ module mh_gate_reset_tb;
       last_checked[o] = 0;
     end
 
-    // Hold the resets for the longest time the link reset takes to take effect, plus its
-    // shortest stay in reset
+    // Hold the resets for the power-up minimum, or longer where the link reset takes longer to
+    // take effect at this ratio
     reset_cycles = (2 * q) / p + 8;
-    $display("gate reset: ratio %0d/%0d, resets low for %0d link cycles from time 0",
-             p, q, reset_cycles);
-    $display("gate reset: every output checked from the first edge of its domain that samples its reset low");
+    if (reset_cycles < POWER_UP_RESET) reset_cycles = POWER_UP_RESET;
+    $display("gate reset: ratio %0d/%0d, resets low for %0d link cycles from time 0", p, q,
+             reset_cycles);
+    $display(
+        "gate reset: every output checked from the first edge of its domain that samples its reset low");
 
     // Release the three resets just after an edge of their own clocks
     wait (edges[LINK] == reset_cycles);
@@ -311,8 +370,8 @@ module mh_gate_reset_tb;
     #(SETTLE) fab_rst_n = 1'b1;
     @(posedge apb_clk);
     #(SETTLE) apb_rst_n = 1'b1;
-    $display("gate reset: released at link edge %0d, fabric edge %0d, APB edge %0d",
-             reset_cycles, edges[FABRIC], edges[APB]);
+    $display("gate reset: released at link edge %0d, fabric edge %0d, APB edge %0d", reset_cycles,
+             edges[FABRIC], edges[APB]);
 
     // Run idle, with one register read on the way
     repeat (4) @(posedge apb_clk);
@@ -324,18 +383,22 @@ module mh_gate_reset_tb;
       string seen;
       seen = "never unknown";
       if (unknowns[o] != 0) begin
-        seen = $sformatf("unknown %0d times, first after edge %0d, last after edge %0d",
-                         unknowns[o], first_unknown[o], last_unknown[o]);
+        seen = $sformatf(
+            "unknown %0d times, first after edge %0d, last after edge %0d",
+            unknowns[o],
+            first_unknown[o],
+            last_unknown[o]
+        );
       end
-      $display("gate reset: %-17s %-6s edges %0d to %0d, %s", names[o],
-               domain_names[domain_of[o]], first_checked[o], last_checked[o], seen);
+      $display("gate reset: %-17s %-6s edges %0d to %0d, %s", names[o], domain_names[domain_of[o]],
+               first_checked[o], last_checked[o], seen);
       if (checks[o] == 0) fail($sformatf("%s was never checked", names[o]));
     end
     if (errors == 0) begin
       $display("gate reset: PASS, ratio %0d/%0d", p, q);
     end else begin
-      $display("gate reset: FAIL, %0d unknown or wrong output samples at ratio %0d/%0d",
-               errors, p, q);
+      $display("gate reset: FAIL, %0d unknown or wrong output samples at ratio %0d/%0d", errors, p,
+               q);
     end
     $finish;
   end

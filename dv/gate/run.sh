@@ -21,14 +21,17 @@ for tool in verilator iverilog vvp; do
   command -v "$tool" > /dev/null || fail "$tool is not on PATH"
 done
 [[ -s "$source_netlist" ]] || fail "no netlist at $source_netlist (run make synth first)"
-grep -q '^module mh_d2d' "$source_netlist" || fail "$source_netlist has no module mh_d2d"
+grep -qw '^module mh_d2d' "$source_netlist" || fail "$source_netlist has no module mh_d2d"
 
 # Copy the netlist so that a new synthesis run cannot change it under the checks
 mkdir -p "$build"
-cp "$source_netlist" "$build/netlist.v"
+rm -f "$build/netlist.v"
+cp "$source_netlist" "$build/netlist.v" || fail "could not copy $source_netlist"
 netlist=$build/netlist.v
-echo "gate: netlist $source_netlist, $(grep -c '_ASAP7_75t_R ' "$netlist") cells," \
+cell_count=$(grep -c '_ASAP7_75t_[RLS]* ' "$netlist")
+echo "gate: netlist $source_netlist, $cell_count cells," \
   "$(grep -c '^ *fakeram7_64x256 ' "$netlist") fakeram7_64x256 macros"
+[[ $cell_count -gt 0 ]] || fail "$source_netlist holds no ASAP7 cell"
 
 # Find a model for every cell of the netlist
 cell_models=("$cells"/*RVT*.v "$cells/empty.v")

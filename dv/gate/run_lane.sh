@@ -27,7 +27,8 @@ case_file=dv/lane/tests/cases/$case_name.case
 
 # Copy the netlist so that a new synthesis run cannot change it under the checks
 mkdir -p "$build"
-cp "$source_netlist" "$build/netlist.v"
+rm -f "$build/netlist.v"
+cp "$source_netlist" "$build/netlist.v" || fail "could not copy $source_netlist"
 netlist=$build/netlist.v
 
 # Take the lane count from the width of o_lane_tx_en
@@ -36,7 +37,9 @@ msb=$(sed -n 's/^ *output *\[\([0-9]*\):0\] *o_lane_tx_en;.*/\1/p' "$netlist" | 
 spare=$((msb + 1 - 16))
 case_spare=$(sed -n 's/^spare *= *\([0-9]*\).*/\1/p' "$case_file")
 [[ ${case_spare:-2} -eq $spare ]] || fail "$case_name needs SPARE_LANES ${case_spare:-2}, the netlist has $spare"
-echo "gate lane: netlist $source_netlist, $(grep -c '_ASAP7_75t_R ' "$netlist") cells, SPARE_LANES $spare"
+cell_count=$(grep -c '_ASAP7_75t_[RLS]* ' "$netlist")
+echo "gate lane: netlist $source_netlist, $cell_count cells, SPARE_LANES $spare"
+[[ $cell_count -gt 0 ]] || fail "$source_netlist holds no ASAP7 cell"
 
 # Find a model for every cell of the netlist
 cell_models=("$cells"/*RVT*.v "$cells/empty.v")
