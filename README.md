@@ -339,17 +339,19 @@ and the block's own port-to-port paths.
 
 `make gate` runs the two-die testbench on the synthesized netlist in Verilator
 with the platform's cell models, and the reset of the netlist from X in Icarus
-at 1/1 and 1/4 (the test plan, section Netlist checks, gives the rules). On
-the netlist of the Adapter synthesis section, every check passes. The two-die
-testbench runs `gate_1to1`, a 1/1 exchange of 3,010 messages over 2,223 link
-cycles in which every delivered message is checked against the model and every
-word on the wire against zlib's crc32. The reset from X passes at 1/1 and at
-1/4: every control output is known from the first edge of its domain that
-samples its reset low, and the ID read after release returns 0x4D480100
-without PSLVERR. The testbench build took 28 minutes of Verilator at
-4.8 GB on the netlist of revision c4ba3fa, and the run about 5 minutes. The one test that reads an RTL register
-by name (`apb_reset`) fails at once on a netlist build, which has no such
-name.
+at 1/1 and 1/4 (the test plan, section Netlist checks, gives the rules). The
+netlist checked is that of the present RTL, which `make synth` wrote at
+revision 44bcb36 with the figures of the Adapter synthesis section, and every
+check of revision 6db47ae passes on it.
+
+| Check (`make gate`) | Result |
+|---|---|
+| Two-die testbench, `gate_1to1` | pass: 3,011 messages at 1/1 over 2,234 link cycles, each delivered message checked against the model and each word on the wire against zlib's crc32 |
+| Reset from X at 1/1 and at 1/4 | pass: every control output known from the first edge of its domain that samples its reset low, each one with a specified reset value at that value while its reset is low, and the ID read after release returns 0x4D480100 without PSLVERR in 19 APB cycles, within the bound of 28 link cycles plus 28 APB cycles |
+
+The testbench build takes 45 minutes of Verilator at 7.1 GB of memory, and
+the run 5.5 minutes. The one test that reads an RTL register by name
+(`apb_reset`) fails at once on a netlist build, which has no such name.
 
 ## Lane repair and deskew controller
 
