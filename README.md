@@ -134,25 +134,29 @@ that of `make test` without the coverage options.
 
 ### CI run time
 
-`.ci/run` was measured on a fresh clone of revision e8f0a56, with an empty
-`HOME`, on eight idle cores (load average 0.2 at its start). Each step prints
-its wall-clock and processor time (user and system), given here in seconds.
+`.ci/run` was measured twice on fresh clones with an empty `HOME`: of
+revision e8f0a56 on eight idle cores (load average 0.2 at its start), and of
+revision 08e4f86, which changes only this section, pinned with `taskset` to
+two cores of the same machine, so that the run's own `nproc` gave 2. Each
+step prints its wall-clock and processor time (user and system), given here
+in seconds.
 
-| Step | What it runs | Wall | Processor |
+| Step | What it runs | Eight cores, wall / processor | Two cores, wall / processor |
 |---|---|---|---|
-| `make lint` | Verilator and slang on both builds of both blocks | 8 | 8 |
-| `make elab` | Yosys elaboration of both blocks | 7 | 7 |
-| `make test` | coverage builds of every testbench, then the 235 tests of the three lists | 280 | 1,598 |
-| `make formal` | the 39 proof tasks of the adapter, one solver process each | 428 | 1,847 |
-| `make coverage` | merge and report of the data of `make test`, both blocks | 6 | 5 |
-| `make mutants` | the unmutated tests that the rows name, then the 60 rows | 436 | 2,891 |
+| `make lint` | Verilator and slang on both builds of both blocks | 8 / 8 | 9 / 8 |
+| `make elab` | Yosys elaboration of both blocks | 7 / 7 | 8 / 8 |
+| `make test` | coverage builds of every testbench, then the 235 tests of the three lists | 280 / 1,598 | 583 / 1,157 |
+| `make formal` | the 39 proof tasks of the adapter, one solver process each | 428 / 1,847 | 522 / 1,043 |
+| `make coverage` | merge and report of the data of `make test`, both blocks | 6 / 5 | 4 / 3 |
+| `make mutants` | the unmutated tests that the rows name, then the 60 rows | 436 / 2,891 | 1,014 / 1,531 |
 
-The run passed with `239 passed, 0 failed` in 1,171 s (19.5 minutes), within
-the target of 35 minutes on eight cores. No two-core run was made of this
-revision (see Known issues). The largest costs are the three builds of the
-lane repair testbench, one per SPARE_LANES value, in `make test`, the longest
-crossing proofs in `make formal`, and the rebuild of a testbench for each
-mutant row.
+Both runs passed with `239 passed, 0 failed`, in 1,171 s (19.5 minutes) on
+eight cores and 2,147 s (35.8 minutes) on two, within the targets of 35 and
+100 minutes. The two-core run had the memory and caches of the eight-core
+machine to itself, which a two-core machine may not have. The largest costs
+are the three builds of the lane repair testbench, one per SPARE_LANES value,
+in `make test`, the longest crossing proofs in `make formal`, and the rebuild
+of a testbench for each mutant row.
 
 ## Adapter measured results
 
@@ -489,5 +493,4 @@ The lane repair controller has these known issues.
 | TRAIN_TIMEOUT against TEST_FRAMES | An attempt times out before its evaluation when TRAIN_TIMEOUT is shorter than the lock wait and the test, which at the default of 16,384 happens for TEST_FRAMES above about 1,980. The register file does not check the relation. |
 | Two mutants waived | m34 and m45 are waived as equivalent by reasoning, with the reasons in `dv/mutants/table.tsv`, because their miters did not decide within 20 minutes of abc pdr. |
 | Testbench limits | The first-read rule that kills m40 depends on the vote timing of the case's seed, and the cut-short APB write that kills m33 shows only at the fastest of the three APB clocks tried. `o_irq` and the timeout restart are checked within windows of a few cycles, because the ports do not show the cycle of the event. The cover points of failed attempts follow the testbench's own reading of the cause, which cannot tell FAR_RESTART from LANE_DOWN in the cycles after RX_DONE. The deskew order check is exercised on clean lanes only. The two-adapter cases use one dead lane in one direction, and at PHY delays above 22 the adapter sees more than its specified 32 link cycles. `make lint` checks the lane block at SPARE_LANES 2, and the builds at 0 and 4 are only those of the tests. The configuration-write cases know the link cycle of a write only to within its APB access, about 24 cycles, and take the earliest evaluation as the lock wait plus the test frames, which the specification does not state. Their TRAIN_TIMEOUT, LANE_DISABLE and ERR_LIMIT checks have not been seen to fail, because no design fault of that kind was at hand. |
-| CI run time on two cores | `.ci/run` of both blocks took 19.5 minutes on eight idle cores (revision e8f0a56, Build and test, CI run time), within 35 minutes, but no two-core run was made of this revision against the target of 100 minutes on two. An earlier revision took 75.7 minutes on two cores up to the start of its mutants, which by their processor time added about 32 more. The cost is in the lane testbench builds, which are not split for ccache, in the mutant rows that rebuild a testbench, and in the longest crossing proofs. |
 | APB reset crossing | The three link-domain flops that carry the APB reset into the register file have no reset of their own, and the hold of six handshake echoes rests on a worst-case argument in the RTL, not on a metastability test. |
