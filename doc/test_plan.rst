@@ -649,6 +649,10 @@ Resets and registers
    * - PSLVERR on an unmapped address
      - ``unit_regs``
      - ``c_pslverr``
+   * - PRDATA zero in the PREADY cycle of every write and of every access
+       that ends with PSLVERR
+     - ``unit_regs``, and every top-level test that makes an APB access
+     - none, checked by the tests
    * - Hardware event and write-one-to-clear of the same status bit
      - ``unit_regs``
      - ``c_err_set_and_clear``

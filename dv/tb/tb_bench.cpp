@@ -1325,6 +1325,12 @@ void Bench::post_apb(int d) {
     r.slverr = a.pre_slverr;
     r.start = a.start;
     r.end = link_edge_;
+    if ((r.write || r.slverr) && r.rdata != 0) {
+      char text[128];
+      snprintf(text, sizeof text, "die %s PRDATA 0x%08x in the PREADY cycle of a %s to 0x%03x",
+               kDieName[d], r.rdata, r.slverr ? "refused access" : "write", r.addr);
+      fail(text);
+    }
     apb_results[d].push_back(r);
     a.queue.pop_front();
     a.state = 0;

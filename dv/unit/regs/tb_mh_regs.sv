@@ -233,6 +233,12 @@ module tb_mh_regs;
       if (pready) begin
         rdata  = prdata;
         result = pslverr ? ACCESS_ERR : ACCESS_OK;
+        if (pslverr && prdata !== '0) begin
+          fail($sformatf(
+               "PRDATA 0x%08x in the PREADY cycle of a refused access to 0x%03x", prdata, addr));
+        end else if (write && prdata !== '0) begin
+          fail($sformatf("PRDATA 0x%08x in the PREADY cycle of a write to 0x%03x", prdata, addr));
+        end
         @(negedge apb_clk);
         psel    = 1'b0;
         penable = 1'b0;
