@@ -2,7 +2,11 @@
 
 module mh_pack
   import mh_pkg::*;
-(
+#(
+    // Depth of each transmit queue. The block keeps the default, and a layout run
+    // of this unit alone may take a smaller one.
+    parameter int unsigned QUEUE_BEATS = TXQ_BEATS
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -104,7 +108,8 @@ module mh_pack
     assign wr_en[ch] = i_txs_ok[ch] && i_txs[ch].valid;
 
     mh_pack_txq #(
-        .KIND(ch)
+        .KIND (ch),
+        .BEATS(QUEUE_BEATS)
     ) u_txq (
         .i_clk        (i_clk),
         .i_rst_n      (i_rst_n),

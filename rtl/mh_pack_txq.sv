@@ -4,6 +4,9 @@ module mh_pack_txq
   import mh_pkg::*;
 #(
     parameter  int unsigned KIND       = CH_MSG,
+    // A power of two from 16 up to TXQ_BEATS. The block keeps the default, and a
+    // layout run of mh_pack may take a smaller one.
+    parameter  int unsigned BEATS      = TXQ_BEATS,
     localparam int unsigned COUNT_BITS = $clog2(FLIT_SLOTS + 1)
 ) (
     input logic i_clk,
@@ -37,12 +40,13 @@ module mh_pack_txq
 );
 
   localparam int unsigned BANKS = 8;
-  localparam int unsigned ROWS = TXQ_BEATS / BANKS;
+  localparam int unsigned ROWS = BEATS / BANKS;
   localparam int unsigned BANK_BITS = $clog2(BANKS);
   localparam int unsigned ROW_BITS = $clog2(ROWS);
   localparam int unsigned ADDR_BITS = BANK_BITS + ROW_BITS;
   localparam int unsigned PTR_BITS = ADDR_BITS + 1;
-  localparam int unsigned MESSAGE_BITS = $clog2(TXQ_CREDITS + 1);
+  localparam int unsigned CREDITS = BEATS / MSG_BEATS;
+  localparam int unsigned MESSAGE_BITS = $clog2(CREDITS + 1);
   localparam int unsigned TAIL_BEATS = MSG_BEATS - 1;
 
   // Read ports of each bank
@@ -342,7 +346,7 @@ module mh_pack_txq
   always_comb begin
     messages_nxt = messages_r + MESSAGE_BITS'(i_wr_en) - MESSAGE_BITS'(freed);
     if (i_xing_start) begin
-      cred_total_nxt = LCRED_BITS'(TXQ_CREDITS) - messages_nxt;
+      cred_total_nxt = LCRED_BITS'(CREDITS) - messages_nxt;
     end else begin
       cred_total_nxt = cred_total_r + LCRED_BITS'(freed);
     end
@@ -356,7 +360,7 @@ module mh_pack_txq
       unbuilt_r <= '0;
       messages_r <= '0;
       built_ends_r <= '0;
-      cred_total_r <= LCRED_BITS'(TXQ_CREDITS);
+      cred_total_r <= LCRED_BITS'(CREDITS);
       lost_r <= 1'b0;
       reload_r <= 1'b1;
     end else begin
@@ -377,17 +381,24 @@ module mh_pack_txq
   assign o_cred_total = cred_total_nxt;
   assign o_lost_msg   = lost_r;
 
+  // Check the sizes
+  if (BEATS < 2 * BANKS || (BEATS & (BEATS - 1)) != 0) begin : g_beats_check
+    $error("BEATS must be a power of two and at least 16");
+  end
+  if (CREDITS > TXQ_CREDITS) begin : g_credits_check
+    $error("BEATS must not exceed TXQ_BEATS, because the credit totals are LCRED_BITS wide");
+  end
+
 `ifndef SYNTHESIS
   // Queue bounds
   a_beats_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (wr_ptr_r - take_ptr_r) <= PTR_BITS'(TXQ_BEATS));
+      (wr_ptr_r - take_ptr_r) <= PTR_BITS'(BEATS));
   a_msgs_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      messages_r <= MESSAGE_BITS'(TXQ_CREDITS));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) messages_r <= MESSAGE_BITS'(CREDITS));
   a_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_wr_en |-> (messages_r - MESSAGE_BITS'(freed)) < MESSAGE_BITS'(TXQ_CREDITS));
+      i_wr_en |-> (messages_r - MESSAGE_BITS'(freed)) < MESSAGE_BITS'(CREDITS));
   a_build_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (build_ptr_r - take_ptr_r) <= (wr_ptr_r - take_ptr_r));

@@ -2,7 +2,11 @@
 
 module mh_unpack
   import mh_pkg::*;
-(
+#(
+    // Depth of each receive buffer. The block keeps the default, and a layout run
+    // of this unit alone may take a smaller one.
+    parameter int unsigned BUFFER_BEATS = RX_BUF_BEATS
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -67,7 +71,8 @@ module mh_unpack
 
   for (genvar ch = 0; ch < CHANNELS; ch++) begin : g_ch
     mh_unpack_rxbuf #(
-        .KIND(ch)
+        .KIND (ch),
+        .BEATS(BUFFER_BEATS)
     ) u_rxbuf (
         .i_clk       (i_clk),
         .i_rst_n     (i_rst_n),
