@@ -356,11 +356,10 @@ module mh_lane_deskew_prop
           SERIAL_BITS'(skew_r[l]);
 
       // Hold the hunt off, so that the slip stays 0
-      mh_lane_align #(
-          .LANE(l)
-      ) u_align (
+      mh_lane_align u_align (
           .i_clk        (i_clk),
           .i_rst_n      (rst_n),
+          .i_lane       (LANE_INDEX_BITS'(l)),
           .i_data       (stream_word(serial)),
           .i_ok         (1'b0),
           .i_hunt       (1'b0),

@@ -2,15 +2,16 @@
 
 module mh_lane_align
   import mh_lane_pkg::*;
-#(
-    parameter int unsigned LANE = 0
-) (
+(
     input logic i_clk,
     input logic i_rst_n,
 
     // Lane
-    input logic [LANE_BITS-1:0] i_data,
-    input logic                 i_ok,
+    // The lane number is a port rather than a parameter, so that one hardened
+    // aligner can serve every lane. It is tied to a constant.
+    input logic [LANE_INDEX_BITS-1:0] i_lane,
+    input logic [      LANE_BITS-1:0] i_data,
+    input logic                       i_ok,
 
     // Receiver control
     input logic                       i_hunt,
@@ -316,7 +317,7 @@ module mh_lane_align
     if (!i_rst_n || !i_hunt) begin
       number_bad_r <= 1'b0;
     end else if (i_count && i_frame_sync && i_word_index == WORD_INFO_STATE && word_crc_ok_r &&
-                 word_lane != LANE_INDEX_BITS'(LANE)) begin
+                 word_lane != i_lane) begin
       number_bad_r <= 1'b1;
     end
   end

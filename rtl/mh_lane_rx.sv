@@ -317,11 +317,10 @@ module mh_lane_rx
 
   // Lane aligners
   for (genvar l = 0; l < LANES; l++) begin : g_lane
-    mh_lane_align #(
-        .LANE(l)
-    ) u_align (
+    mh_lane_align u_align (
         .i_clk        (i_clk),
         .i_rst_n      (i_rst_n),
+        .i_lane       (LANE_INDEX_BITS'(l)),
         .i_data       (i_lane_rx_data[l]),
         .i_ok         (i_lane_rx_ok[l]),
         .i_hunt       (i_attempt),

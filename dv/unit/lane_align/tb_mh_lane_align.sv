@@ -89,11 +89,10 @@ module tb_mh_lane_align;
   );
 
   for (genvar l = 0; l < LANES; l++) begin : g_align
-    mh_lane_align #(
-        .LANE(l)
-    ) u_align (
+    mh_lane_align u_align (
         .i_clk        (clk),
         .i_rst_n      (rst_n),
+        .i_lane       (LANE_INDEX_BITS'(l)),
         .i_data       (lane_rx_data[l]),
         .i_ok         (lane_rx_ok[l]),
         .i_hunt       (hunt),
