@@ -77,26 +77,32 @@ latency:
 formal:
 	JOBS=$(JOBS) bash formal/run.sh $(BUILD)/formal
 
-# Block of synth, synth-units, pnr and gate: d2d (the adapter) or lane
-BLOCK ?= d2d
+# Blocks of synth, synth-units and pnr: both by default, or d2d (the adapter) or
+# lane alone with BLOCK. gate checks one block, the adapter unless BLOCK=lane.
+BLOCK ?= all
 export BLOCK
-SYN_BUILD := $(BUILD)$(if $(filter lane,$(BLOCK)),/syn_lane)
+SYN_BLOCKS := $(if $(filter all,$(BLOCK)),d2d lane,$(BLOCK))
+syn_build = $(BUILD)$(if $(filter lane,$(1)),/syn_lane)
 
-# Synthesize the full-size design for ASAP7 and time it at both corners
+# Synthesize the full-size design of each block for ASAP7 and time it at both corners
 synth:
-	syn/synth.sh $(SYN_BUILD)/synth
+	@status=0; for block in $(SYN_BLOCKS); do \
+	  BLOCK=$$block syn/synth.sh $(BUILD)$$([ $$block = lane ] && echo /syn_lane)/synth || status=1; \
+	done; exit $$status
 
 # Synthesize each unit alone with the same flow, for cells and flip-flops per unit
 synth-units:
-	syn/units.sh $(SYN_BUILD)/units
+	@status=0; for block in $(SYN_BLOCKS); do \
+	  BLOCK=$$block syn/units.sh $(BUILD)$$([ $$block = lane ] && echo /syn_lane)/units || status=1; \
+	done; exit $$status
 
-# Lay out the block unit by unit and check every run (outside CI)
+# Lay out each block unit by unit and check every run (outside CI)
 pnr:
-	syn/pnr.sh $(SYN_BUILD)/pnr
+	syn/pnr.sh $(BUILD)/pnr
 
 # Check the synthesized netlist: one top-level case and reset from X (outside CI)
 ifeq ($(BLOCK),lane)
-NETLIST ?= $(SYN_BUILD)/synth/flow/results/asap7/mh_lane_repair/base/1_2_yosys.v
+NETLIST ?= $(call syn_build,lane)/synth/flow/results/asap7/mh_lane_repair/base/1_2_yosys.v
 endif
 NETLIST ?= $(BUILD)/synth/flow/results/asap7/mh_d2d/base/1_2_yosys.v
 gate:

@@ -26,7 +26,6 @@ export SYNTH_ARGS = -noabc
 # Unit parameters as the block sets them. A crossing alone is run with the
 # 271-bit mh_tx_slot_t, the wider of its two slots (mh_rx_slot_t has 267 bits),
 # and KIND 0 is the message channel, 1 the stream.
-# RXBUF_BEATS reduces the receive buffer of a unit run below the block's RX_BUF_BEATS.
 KIND ?= 0
 ifeq ($(DESIGN_NAME),mh_xing)
 export VERILOG_TOP_PARAMS = WIDTH 271
@@ -34,8 +33,20 @@ endif
 ifeq ($(DESIGN_NAME),mh_chan)
 export VERILOG_TOP_PARAMS = KIND $(KIND)
 endif
-ifeq ($(DESIGN_NAME)$(if $(RXBUF_BEATS),x),mh_unpack_rxbufx)
-export VERILOG_TOP_PARAMS = BEATS $(RXBUF_BEATS)
+
+# BEATS reduces the buffer or queue depth of a unit run below the block's own:
+# the receive buffer alone, each receive buffer of mh_unpack, or each transmit
+# queue of mh_pack
+ifneq ($(BEATS),)
+ifeq ($(DESIGN_NAME),mh_unpack_rxbuf)
+export VERILOG_TOP_PARAMS = BEATS $(BEATS)
+endif
+ifeq ($(DESIGN_NAME),mh_unpack)
+export VERILOG_TOP_PARAMS = BUFFER_BEATS $(BEATS)
+endif
+ifeq ($(DESIGN_NAME),mh_pack)
+export VERILOG_TOP_PARAMS = QUEUE_BEATS $(BEATS)
+endif
 endif
 
 # The lane repair block takes SPARE_LANES, and its units the lane count
@@ -50,13 +61,32 @@ endif
 
 # Replay buffer macros
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_64x256.lef
-export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_64x256.lib
+MACRO_WC_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_64x256.lib
+MACRO_BC_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_64x256.lib
+
+# The lane aligner is hardened on its own, and mh_lane_rx places it once per
+# lane as a macro, because mh_lane_rx with its aligners is past the cell limit.
+# The aligner routes up to M5 and brings its supply out on M5, so that the
+# parent's M6 straps reach it. ALIGN_MACRO names the aligner's abstract views,
+# the LEF and one Liberty model per corner, without their suffixes.
+ifeq ($(DESIGN_NAME),mh_lane_align)
+export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
+export MAX_ROUTING_LAYER = M5
+endif
+ifeq ($(DESIGN_NAME),mh_lane_rx)
+export SYNTH_BLACKBOXES = mh_lane_align
+export ADDITIONAL_LEFS += $(ALIGN_MACRO).lef
+MACRO_WC_LIBS += $(ALIGN_MACRO)_WC.lib
+MACRO_BC_LIBS += $(ALIGN_MACRO)_BC.lib
+export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCKS_grid_strategy.tcl
+endif
 
 # Corners
 export CORNER = WC
 export CORNERS = WC BC
-export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export ADDITIONAL_LIBS = $(MACRO_WC_LIBS)
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(MACRO_WC_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(MACRO_BC_LIBS)
 
 # Each replay RAM macro has over 500 pins on one edge. With a 2 um halo the
 # placer set a macro against the core edge and global routing overflowed in
@@ -74,6 +104,8 @@ export HOLD_SLACK_MARGIN = 20
 ifeq ($(DESIGN_NAME),mh_retry)
 export HOLD_SLACK_MARGIN = 60
 endif
+export PRE_CTS_TCL = $(PROJECT_DIR)/syn/repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(PROJECT_DIR)/syn/repair.tcl
 
 export CORE_UTILIZATION = 40
 

@@ -1,14 +1,14 @@
 #!/usr/bin/env bash
-# Layout of mh_d2d unit by unit, or of mh_lane_repair whole
+# Layout of mh_d2d and mh_lane_repair unit by unit
 
 set -uo pipefail
 
 root=$(cd "$(dirname "${BASH_SOURCE[0]}")/.." && pwd)
 build=$(mkdir -p "${1:-$root/build/pnr}" && cd "${1:-$root/build/pnr}" && pwd)
 shift || true
-jobs=${JOBS:-4}
+cores=${JOBS:-$(nproc)}
 cell_limit=40000
-block=${BLOCK:-d2d}
+block=${BLOCK:-all}
 spare=${SPARE_LANES:-2}
 
 fail() {
@@ -16,20 +16,30 @@ fail() {
   exit 1
 }
 
-# Runs in order of timing risk. mh_pack and mh_unpack are past the cell limit,
-# so their sub-units run instead, one receive buffer at half its depth. The
-# lane repair block is laid out whole.
+# Runs of each block, the largest ones apart, so that two runs at a time stay
+# within memory. mh_pack and mh_unpack are past the cell limit at full size,
+# so each runs with smaller queues or buffers, and their largest sub-units also
+# run alone. mh_lane_rx places the aligner of the mh_lane_align run as a macro,
+# so it starts once that run has passed.
+d2d_runs=(mh_unpack_b32 mh_retry mh_chan_msg mh_pack_q16 mh_chan_str mh_regs mh_unpack_rxbuf_64
+  mh_xing mh_pack_arb mh_pack_txq mh_probe mh_rseq mh_lctl mh_rstc)
+lane_runs=(mh_lane_align mh_lane_rx mh_lane_vote mh_lane_tx mh_lane_deskew mh_lane_regs
+  mh_lane_eval mh_lane_train)
 runs=("$@")
 if [[ ${#runs[@]} -eq 0 ]]; then
   case $block in
-    d2d)
-      runs=(mh_retry mh_xing mh_pack_arb mh_pack_txq mh_unpack_rxbuf_64 mh_chan_msg mh_lctl
-        mh_rseq mh_regs mh_probe mh_rstc mh_chan_str)
-      ;;
-    lane) runs=(mh_lane_repair) ;;
-    *) fail "BLOCK must be d2d or lane, not '$block'" ;;
+    all) runs=(mh_lane_align "${d2d_runs[0]}" "${lane_runs[@]:1}" "${d2d_runs[@]:1}") ;;
+    d2d) runs=("${d2d_runs[@]}") ;;
+    lane) runs=("${lane_runs[@]}") ;;
+    *) fail "BLOCK must be all, d2d or lane, not '$block'" ;;
   esac
 fi
+
+# Two runs at a time on eight cores or more, each with half of them, unless
+# PARALLEL says otherwise
+parallel=${PARALLEL:-$((cores >= 8 ? 2 : 1))}
+run_cores=$((cores / parallel))
+((run_cores >= 1)) || fail "JOBS=$cores cores cannot carry $parallel runs at a time"
 
 # Check the tools
 [[ -n "${FLOW_HOME:-}" && -f "$FLOW_HOME/Makefile" ]] || fail "FLOW_HOME does not point to the OpenROAD flow"
@@ -54,41 +64,44 @@ else
   changed=$(git -C "$root" status --porcelain -- rtl syn 2> /dev/null | wc -l)
   echo "pnr: snapshot of revision $revision, $changed rtl/ and syn/ files differ from it"
 fi
+echo "pnr: ${#runs[@]} runs, $parallel at a time on $run_cores cores each"
 
-summary=$build/summary.txt
-printf "%-12s %7s %9s %9s %9s %9s %5s %9s %7s %s\n" run cells setup_WC hold_WC \
-  setup_BC hold_BC drc unrouted minutes result > "$summary"
-failed=0
-
-for run in "${runs[@]}"; do
-  design=$run
-  kind=0
-  beats=
+# Lay out one run, check it and write its summary row
+lay_out() {
+  local run=$1 design=$1 unit_block=d2d kind=0 beats= cells= result=FAIL
   case $run in
     mh_chan_msg) design=mh_chan kind=0 ;;
     mh_chan_str) design=mh_chan kind=1 ;;
     mh_unpack_rxbuf_64) design=mh_unpack_rxbuf beats=64 ;;
+    mh_unpack_b32) design=mh_unpack beats=32 ;;
+    mh_pack_q16) design=mh_pack beats=16 ;;
+    mh_lane_*) unit_block=lane ;;
   esac
-  work=$build/$run
-  log=$build/$run.log
-  flow=(make -C "$FLOW_HOME" --no-print-directory
+  local work=$build/$run
+  local log=$build/$run.log
+  local align=$build/mh_lane_align/results/asap7/mh_lane_align/base
+  local flow=(make -C "$FLOW_HOME" --no-print-directory
     DESIGN_CONFIG="$root/syn/config.mk"
-    BLOCK="$block"
+    BLOCK="$unit_block"
     DESIGN_NAME="$design"
     KIND="$kind"
     SPARE_LANES="$spare"
-    RXBUF_BEATS="$beats"
+    BEATS="$beats"
+    ALIGN_MACRO="$align/mh_lane_align"
+    ADDITIONAL_GDS="$([[ $design == mh_lane_rx ]] && echo "$align/6_final.gds")"
     WORK_HOME="$work"
     RTL_ROOT="$build/snapshot"
-    NUM_CORES="$jobs")
-  reports=$work/reports/asap7/$design/base
-  rm -rf "$work"
+    NUM_CORES="$run_cores")
+  local reports=$work/reports/asap7/$design/base
+  rm -rf "$work" "$build/$run.row"
+  local start
   start=$(date +%s)
   echo "pnr: $run: synthesis, log in $log"
 
   # Synthesize and hold the run to the cell limit
-  result=FAIL
-  if "${flow[@]}" synth > "$log" 2>&1; then
+  if [[ $design == mh_lane_rx && ! -s $align/mh_lane_align.lef ]]; then
+    echo "pnr: $run: no aligner macro, because the mh_lane_align run did not pass" | tee "$log"
+  elif "${flow[@]}" synth > "$log" 2>&1; then
     cells=$(awk '/^ *[0-9]+ +[0-9.E+-]+ +cells$/ {print $1; exit}' "$reports/synth_stat.txt")
     if [[ ! "$cells" =~ ^[0-9]+$ ]]; then
       echo "pnr: $run: cell count not found in synth_stat.txt"
@@ -109,19 +122,57 @@ for run in "${runs[@]}"; do
   else
     echo "pnr: $run: synthesis stopped, see $log"
   fi
-  minutes=$((($(date +%s) - start + 59) / 60))
+
+  # Write the aligner's abstract views for mh_lane_rx
+  if [[ $run == mh_lane_align && $result == PASS ]]; then
+    echo "pnr: $run: writing the macro views"
+    if ! "${flow[@]}" generate_abstract >> "$log" 2>&1 ||
+      [[ ! -s $align/mh_lane_align_WC.lib || ! -s $align/mh_lane_align_BC.lib ]]; then
+      echo "pnr: $run: the macro views were not written, see $log"
+      rm -f "$align/mh_lane_align.lef"
+      result=FAIL
+    fi
+  fi
+  local minutes=$((($(date +%s) - start + 59) / 60))
 
   # Log the figures, with a dash for each one the run did not reach
   value() {
     awk -v key="$1" '$1 == key {print $2; found = 1} END {if (!found) print "-"}' \
       "$reports/pnr_check.txt" 2> /dev/null || echo "-"
   }
-  printf "%-12s %7s %9s %9s %9s %9s %5s %9s %7s %s\n" "$run" "${cells:--}" \
+  printf "%-18s %7s %9s %9s %9s %9s %5s %9s %7s %s\n" "$run" "${cells:--}" \
     "$(value setup_WC)" "$(value hold_WC)" "$(value setup_BC)" "$(value hold_BC)" \
-    "$(value drc_violations)" "$(value unrouted_nets)" "$minutes" "$result" >> "$summary"
+    "$(value drc_violations)" "$(value unrouted_nets)" "$minutes" "$result" > "$build/$run.row"
   echo "pnr: $run: $result after $minutes minutes"
-  [[ $result == PASS ]] || failed=$((failed + 1))
-  unset cells
+}
+
+# Start the runs in list order, holding mh_lane_rx until the aligner is done
+declare -A pids=()
+for run in "${runs[@]}"; do
+  if [[ $run == mh_lane_rx && -n ${pids[mh_lane_align]:-} ]]; then
+    wait "${pids[mh_lane_align]}"
+  fi
+  while (($(jobs -rp | wc -l) >= parallel)); do
+    wait -n
+  done
+  lay_out "$run" &
+  pids[$run]=$!
+done
+wait
+
+# Collect the rows in list order
+summary=$build/summary.txt
+printf "%-18s %7s %9s %9s %9s %9s %5s %9s %7s %s\n" run cells setup_WC hold_WC \
+  setup_BC hold_BC drc unrouted minutes result > "$summary"
+failed=0
+for run in "${runs[@]}"; do
+  if [[ -s $build/$run.row ]]; then
+    cat "$build/$run.row" >> "$summary"
+    grep -q ' PASS$' "$build/$run.row" || failed=$((failed + 1))
+  else
+    printf "%-18s %s\n" "$run" "no result, the run stopped" >> "$summary"
+    failed=$((failed + 1))
+  fi
 done
 
 echo

@@ -92,6 +92,50 @@ if { ![check_setup -verbose -no_clock -unconstrained_endpoints -loops \
   fail "check_setup found unclocked, unconstrained or looping logic"
 }
 
+# Require the stated clock periods
+foreach {name period} {lnk_clk 3125 fab_clk 3125 apb_clk 5000} {
+  set clock [get_clocks -quiet $name]
+  if { [llength $clock] > 0 && abs([get_property $clock period] - $period) > 0.01 } {
+    fail "$name has a period of [get_property $clock period] ps, not $period ps"
+  }
+}
+if { [llength [get_clocks -quiet lnk_clk]] == 0 } {
+  fail "the link clock lnk_clk is not defined"
+}
+
+# Require separate minimum and maximum delays on every port but the clocks
+set handle [open $results/6_final.sdc r]
+set clock_ports {}
+array set delays {}
+while { [gets $handle line] >= 0 } {
+  if { [regexp {^create_clock .*\[get_ports \{([^\}]+)\}\]} $line -> port] } {
+    lappend clock_ports $port
+  } elseif { [regexp {^set_(input|output)_delay .* -(min|max) .*\[get_ports \{([^\}]+)\}\]$} \
+      $line -> direction limit port] } {
+    set delays($port,$limit) 1
+  }
+}
+close $handle
+set missing 0
+foreach bterm [[ord::get_db_block] getBTerms] {
+  set port [$bterm getName]
+  if { [lsearch -exact {POWER GROUND} [$bterm getSigType]] >= 0 || $port in $clock_ports } {
+    continue
+  }
+  foreach limit {min max} {
+    if { ![info exists delays($port,$limit)] } {
+      incr missing
+      if { $missing <= 10 } {
+        puts "pnr_check: port $port has no -$limit delay"
+      }
+    }
+  }
+}
+note $summary "ports_without_min_or_max_delay $missing"
+if { $missing > 0 } {
+  fail "$missing port delays missing from 6_final.sdc"
+}
+
 # Require both corners, then report worst setup and hold slack per corner
 foreach required {WC BC} {
   if { [lsearch -exact $::env(CORNERS) $required] < 0 } {
