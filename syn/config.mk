@@ -73,8 +73,11 @@ ifeq ($(DESIGN_NAME),mh_lane_align)
 export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
 export MAX_ROUTING_LAYER = M5
 endif
-ifeq ($(DESIGN_NAME),mh_lane_rx)
-export SYNTH_BLACKBOXES = mh_lane_align
+# The aligner's source stays out of the mh_lane_rx run, because the front end
+# would give the black box the parameters of its body. Without ALIGN_MACRO,
+# mh_lane_rx is synthesized with its aligners, as in make synth-units.
+ifeq ($(DESIGN_NAME)$(if $(ALIGN_MACRO),x),mh_lane_rxx)
+export VERILOG_FILES := $(filter-out %/mh_lane_align.sv,$(VERILOG_FILES))
 export ADDITIONAL_LEFS += $(ALIGN_MACRO).lef
 MACRO_WC_LIBS += $(ALIGN_MACRO)_WC.lib
 MACRO_BC_LIBS += $(ALIGN_MACRO)_BC.lib
@@ -119,5 +122,13 @@ export CORE_UTILIZATION = 40
 # one of them alone spreads out until its pins fit on the edge
 ifneq ($(filter $(DESIGN_NAME),mh_lctl mh_probe),)
 export CORE_UTILIZATION = 2
+endif
+
+# mh_lane_rx places 18 aligner macros of 28 um a side, whose pins need no more
+# than the platform's 2 um halo. With the 8 um halo and 40%, the core could
+# not hold them, and macro placement stopped with MPL-0003.
+ifeq ($(DESIGN_NAME),mh_lane_rx)
+export MACRO_PLACE_HALO = 2 2
+export CORE_UTILIZATION = 25
 endif
 export PLACE_DENSITY = 0.55

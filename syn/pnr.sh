@@ -48,10 +48,12 @@ for tool in yosys openroad make; do
 done
 export TMPDIR=/tmp
 
-# Copy the sources so that edits during the runs cannot reach them. With
-# RTL_REV set, rtl/ is taken from that commit instead of the working tree.
+# Copy the sources and the flow settings so that edits during the runs cannot
+# reach them. With RTL_REV set, rtl/ is taken from that commit instead of the
+# working tree.
 rm -rf "$build/snapshot"
 mkdir -p "$build/snapshot"
+cp -r "$root/syn" "$build/snapshot/syn"
 if [[ -n "${RTL_REV:-}" ]]; then
   git -C "$root" archive "$RTL_REV" rtl | tar -x -C "$build/snapshot" ||
     fail "cannot extract rtl/ of $RTL_REV"
@@ -81,7 +83,7 @@ lay_out() {
   local log=$build/$run.log
   local align=$build/mh_lane_align/results/asap7/mh_lane_align/base
   local flow=(make -C "$FLOW_HOME" --no-print-directory
-    DESIGN_CONFIG="$root/syn/config.mk"
+    DESIGN_CONFIG="$build/snapshot/syn/config.mk"
     BLOCK="$unit_block"
     DESIGN_NAME="$design"
     KIND="$kind"
@@ -112,7 +114,7 @@ lay_out() {
       echo "pnr: $run: $cells cells, placing and routing"
       if "${flow[@]}" >> "$log" 2>&1; then
         echo "pnr: $run: checking the routed design"
-        "${flow[@]}" run RUN_SCRIPT="$root/syn/pnr_check.tcl" RUN_LOG_NAME_STEM=pnr_check \
+        "${flow[@]}" run RUN_SCRIPT="$build/snapshot/syn/pnr_check.tcl" RUN_LOG_NAME_STEM=pnr_check \
           >> "$log" 2>&1
         grep -q '^result PASS$' "$reports/pnr_check.txt" 2> /dev/null && result=PASS
       else
@@ -123,15 +125,21 @@ lay_out() {
     echo "pnr: $run: synthesis stopped, see $log"
   fi
 
-  # Write the aligner's abstract views for mh_lane_rx
+  # Write the aligner's abstract views for mh_lane_rx, each corner's timing
+  # model from a session of that corner alone. With both corners loaded, the
+  # flow wrote the BC model with the WC clock-to-output delays.
   if [[ $run == mh_lane_align && $result == PASS ]]; then
     echo "pnr: $run: writing the macro views"
-    if ! "${flow[@]}" generate_abstract >> "$log" 2>&1 ||
-      [[ ! -s $align/mh_lane_align_WC.lib || ! -s $align/mh_lane_align_BC.lib ]]; then
-      echo "pnr: $run: the macro views were not written, see $log"
-      rm -f "$align/mh_lane_align.lef"
-      result=FAIL
-    fi
+    local corner
+    for corner in WC BC; do
+      if ! "${flow[@]}" CORNERS="$corner" generate_abstract >> "$log" 2>&1 ||
+        [[ ! -s $align/mh_lane_align_$corner.lib ]]; then
+        echo "pnr: $run: the $corner macro views were not written, see $log"
+        result=FAIL
+      fi
+    done
+    grep '^output_spread_' "$reports/pnr_check.txt" > "$align/mh_lane_align_spread.txt"
+    [[ $result == PASS ]] || rm -f "$align/mh_lane_align.lef"
   fi
   local minutes=$((($(date +%s) - start + 59) / 60))
 

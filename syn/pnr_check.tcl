@@ -159,6 +159,85 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# Require every shape and instance pin of each supply net to be connected
+foreach net {VDD VSS} {
+  if { [catch { check_power_grid -net $net -error_file $reports/pnr_check_$net.rpt } ok] || $ok != 1 } {
+    fail "supply net $net is not fully connected, see pnr_check_$net.rpt"
+  }
+}
+
+# Measure the spread between the earliest and the latest arrival at each output
+# of the aligner. Its timing model in mh_lane_rx has one clock-to-output arc,
+# taken from the latest arrival, so hold from an aligner output there must have
+# that much slack to spare. The arrival is read from the endpoint report,
+# because the arrival property of a path point crashed this OpenSTA.
+proc port_arrival { port min_max corner } {
+  sta::redirect_string_begin
+  report_checks -to $port -path_delay $min_max -scenes $corner -format end -digits 2
+  set text [sta::redirect_string_end]
+  foreach line [split $text "\n"] {
+    if { [regexp {^\s*\S+ \(output\)\s+-?[0-9.]+\s+(-?[0-9.]+)\s+-?[0-9.]+} $line -> arrival] } {
+      return $arrival
+    }
+  }
+  return ""
+}
+
+if { $::env(DESIGN_NAME) eq "mh_lane_align" } {
+  foreach corner $::env(CORNERS) {
+    set spread 0
+    foreach port [all_outputs] {
+      set late [port_arrival $port max $corner]
+      set early [port_arrival $port min $corner]
+      if { $late eq "" || $early eq "" } {
+        fail "no arrival at [get_name $port] at $corner"
+        continue
+      }
+      set spread [expr { max($spread, $late - $early) }]
+    }
+    note $summary [format "output_spread_%s %.1f" $corner $spread]
+  }
+}
+
+# Hold the paths from the aligner macros to that spread
+if { $::env(DESIGN_NAME) eq "mh_lane_rx" } {
+  set lef [lsearch -inline -glob $::env(ADDITIONAL_LEFS) */mh_lane_align.lef]
+  set spread_file [file rootname $lef]_spread.txt
+  array set spread {}
+  if { $lef ne "" && [file exists $spread_file] } {
+    set handle [open $spread_file r]
+    while { [gets $handle line] >= 0 } {
+      if { [regexp {^output_spread_(\S+) (-?[0-9.]+)$} $line -> corner value] } {
+        set spread($corner) $value
+      }
+    }
+    close $handle
+  }
+  set macros [get_cells -filter "ref_name == mh_lane_align" *]
+  set outputs [get_pins -of_objects $macros -filter "direction == output"]
+  if { [llength $macros] == 0 || [llength $outputs] == 0 } {
+    fail "no aligner macro outputs in mh_lane_rx"
+  }
+  foreach corner $::env(CORNERS) {
+    if { ![info exists spread($corner)] } {
+      fail "no aligner output spread at $corner in $spread_file"
+      continue
+    }
+    set paths [find_timing_paths -through $outputs -path_delay min -scenes $corner \
+      -sort_by_slack -group_path_count 1]
+    if { [llength $paths] == 0 } {
+      fail "no hold paths from the aligner macros at $corner"
+      continue
+    }
+    set worst [get_property [lindex $paths 0] slack]
+    note $summary [format "macro_output_hold_%s %.1f spread %.1f" $corner $worst $spread($corner)]
+    if { $worst < $spread($corner) } {
+      fail [format "hold slack %.1f ps from an aligner output at %s, below its spread of %.1f ps" \
+        $worst $corner $spread($corner)]
+    }
+  }
+}
+
 if { [llength $failures] > 0 } {
   note $summary "result FAIL"
   close $summary
