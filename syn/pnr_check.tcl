@@ -99,23 +99,144 @@ foreach {name period} {lnk_clk 3125 fab_clk 3125 apb_clk 5000} {
     fail "$name has a period of [get_property $clock period] ps, not $period ps"
   }
 }
-if { [llength [get_clocks -quiet lnk_clk]] == 0 } {
-  fail "the link clock lnk_clk is not defined"
+
+# Read the constraints that the flow wrote, one command per entry
+set handle [open $results/6_final.sdc r]
+set commands {}
+set pending ""
+while { [gets $handle line] >= 0 } {
+  if { [string index $line end] eq "\\" } {
+    append pending [string range $line 0 end-1] " "
+    continue
+  }
+  set pending [string trim [regsub -all {\s+} "$pending$line" " "]]
+  if { $pending ne "" && [string index $pending 0] ne "#" } {
+    lappend commands $pending
+  }
+  set pending ""
+}
+close $handle
+
+# Stated clocks, uncertainties and port budgets. A constraint that eases one
+# of them fails the run, as does a timing exception other than the APB ones.
+set periods {lnk_clk 3125 fab_clk 3125 apb_clk 5000}
+set port_clocks {i_lnk_clk lnk_clk i_clk lnk_clk i_rd_clk lnk_clk i_fab_clk fab_clk
+  i_wr_clk fab_clk i_apb_clk apb_clk}
+set jitter 15
+set offset_setup 55
+set offset_hold 40
+set apb_bound 3125
+if { $::env(DESIGN_NAME) in {mh_d2d mh_lane_repair} } {
+  set io_max 0.40
+  set io_min 0.05
+} else {
+  set io_max 0.30
+  set io_min 0.0
+}
+
+# Check each command against them
+set clocks {}
+set clock_ports {}
+array set delays {}
+array set uncertainty {}
+set unknown 0
+foreach command $commands {
+  switch -regexp -matchvar match -- $command {
+    {^(current_design|set_propagated_clock) } {
+    }
+    {^create_clock -name (\S+) -period (\S+)(?: \[get_ports \{([^\}]+)\}\])?$} {
+      lassign $match -> name period port
+      if { ![dict exists $periods $name] || abs($period - [dict get $periods $name]) > 0.01 } {
+        fail "clock $name with a period of $period ps is not a stated clock"
+      } elseif { $port ne "" && (![dict exists $port_clocks $port] ||
+          [dict get $port_clocks $port] ne $name) } {
+        fail "clock $name is on port $port, which does not carry it"
+      }
+      lappend clocks $name
+      if { $port ne "" } {
+        lappend clock_ports $port
+      }
+    }
+    {^set_clock_uncertainty -(setup|hold) (\S+) (\w+)$} {
+      lassign $match -> kind value name
+      set least [expr { $kind eq "setup" && $name in {lnk_clk fab_clk} ? $jitter : 0 }]
+      if { $value < $least - 0.01 } {
+        fail "$kind uncertainty of $name is $value ps, less than $least ps"
+      }
+      set uncertainty($name,$kind) 1
+    }
+    {^set_clock_uncertainty -(?:rise|fall)_from \[get_clocks \{(\w+)\}\] -(?:rise|fall)_to \[get_clocks \{(\w+)\}\]\s+-(setup|hold) (\S+)$} {
+      lassign $match -> from to kind value
+      set least [expr { $kind eq "setup" ? $offset_setup : $offset_hold }]
+      if { $value < $least - 0.01 } {
+        fail "$kind uncertainty from $from to $to is $value ps, less than $least ps"
+      }
+      set uncertainty($from,$to,$kind) 1
+    }
+    {^set_(?:input|output)_delay (\S+) -clock \[get_clocks \{(\w+)\}\] (.*)\[get_ports \{([^\}]+)\}\]$} {
+      lassign $match -> value name options port
+      set period [expr { [dict exists $periods $name] ? [dict get $periods $name] : 0 }]
+      if { [regexp -- {-max } $options] } {
+        set delays($port,max) 1
+        if { $value < $period * $io_max - 0.01 } {
+          fail "port $port has a maximum delay of $value ps, less than $io_max of the period"
+        }
+      }
+      if { [regexp -- {-min } $options] } {
+        set delays($port,min) 1
+        if { $value > $period * $io_min + 0.01 } {
+          fail "port $port has a minimum delay of $value ps, more than $io_min of the period"
+        }
+      }
+    }
+    {^set_max_delay -ignore_clock_latency -from (.*) -to (.*) (\S+)$} {
+      lassign $match -> from to value
+      if { [string match *apb_clk* $from] == [string match *apb_clk* $to] || $value > $apb_bound + 0.01 } {
+        fail "maximum delay $value ps is not an APB crossing bound"
+      }
+    }
+    {^set_false_path -hold -from (.*) -to (.*)$} {
+      lassign $match -> from to
+      if { [string match *apb_clk* $from] == [string match *apb_clk* $to] } {
+        fail "a hold false path is not an APB crossing"
+      }
+    }
+    default {
+      incr unknown
+      puts "pnr_check: not understood in 6_final.sdc: $command"
+    }
+  }
+}
+if { $unknown > 0 } {
+  fail "$unknown commands of 6_final.sdc not understood"
+}
+
+# Require a clock on every clock port, one of the PLL clocks, and every uncertainty
+foreach bterm [[ord::get_db_block] getBTerms] {
+  set port [$bterm getName]
+  if { [dict exists $port_clocks $port] && $port ni $clock_ports } {
+    fail "clock port $port carries no clock"
+  }
+}
+if { "lnk_clk" ni $clocks && "fab_clk" ni $clocks } {
+  fail "neither PLL clock is defined"
+}
+foreach name {lnk_clk fab_clk} {
+  if { $name in $clocks && ![info exists uncertainty($name,setup)] } {
+    fail "$name has no setup uncertainty"
+  }
+}
+if { "lnk_clk" in $clocks && "fab_clk" in $clocks } {
+  foreach {from to} {lnk_clk fab_clk fab_clk lnk_clk} {
+    foreach kind {setup hold} {
+      if { ![info exists uncertainty($from,$to,$kind)] } {
+        fail "no $kind uncertainty from $from to $to"
+      }
+    }
+  }
 }
 
 # Require separate minimum and maximum delays on every port but the clocks
-set handle [open $results/6_final.sdc r]
-set clock_ports {}
-array set delays {}
-while { [gets $handle line] >= 0 } {
-  if { [regexp {^create_clock .*\[get_ports \{([^\}]+)\}\]} $line -> port] } {
-    lappend clock_ports $port
-  } elseif { [regexp {^set_(input|output)_delay .* -(min|max) .*\[get_ports \{([^\}]+)\}\]$} \
-      $line -> direction limit port] } {
-    set delays($port,$limit) 1
-  }
-}
-close $handle
 set missing 0
 foreach bterm [[ord::get_db_block] getBTerms] {
   set port [$bterm getName]
