@@ -67,6 +67,9 @@ else
   echo "pnr: snapshot of revision $revision, $changed rtl/ and syn/ files differ from it"
 fi
 echo "pnr: ${#runs[@]} runs, $parallel at a time on $run_cores cores each"
+if [[ " ${runs[*]} " == *" mh_lane_rx "* && " ${runs[*]} " != *" mh_lane_align "* ]]; then
+  echo "pnr: mh_lane_rx places the aligner views that an earlier mh_lane_align run left in $build"
+fi
 
 # Lay out one run, check it and write its summary row
 lay_out() {
