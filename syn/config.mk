@@ -126,12 +126,14 @@ endif
 
 # mh_lane_rx places 18 aligner macros of 28 um a side, whose pins need no more
 # than the platform's 2 um halo. With the 8 um halo and 40%, the core could
-# not hold them, and macro placement stopped with MPL-0003. Its supply ring
-# on M5 and M6 is 1.7 um wide from the core edge, which the default 1 um
-# core margin cannot hold (PDN-0351).
+# not hold them, and macro placement stopped with MPL-0003. The utilization
+# counts the macros, which with their halos cover about half of the core at
+# 50%. At 25% the die was twice as large, and its detailed routing took 13 GB.
+# The supply ring on M5 and M6 is 1.7 um wide from the core edge, which the
+# default 1 um core margin cannot hold (PDN-0351).
 ifeq ($(DESIGN_NAME),mh_lane_rx)
 export MACRO_PLACE_HALO = 2 2
-export CORE_UTILIZATION = 25
+export CORE_UTILIZATION = 50
 export CORE_MARGIN = 2.5
 endif
 export PLACE_DENSITY = 0.55

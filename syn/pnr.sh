@@ -16,19 +16,22 @@ fail() {
   exit 1
 }
 
-# Runs of each block, the largest ones apart, so that two runs at a time stay
-# within memory. mh_pack and mh_unpack are past the cell limit at full size,
-# so each runs with smaller queues or buffers, and their largest sub-units also
-# run alone. mh_lane_rx places the aligner of the mh_lane_align run as a macro,
-# so it starts once that run has passed.
-d2d_runs=(mh_unpack_b32 mh_retry mh_chan_msg mh_pack_q16 mh_chan_str mh_regs mh_unpack_rxbuf_64
-  mh_xing mh_pack_arb mh_pack_txq mh_probe mh_rseq mh_lctl mh_rstc)
+# Runs of each block. mh_pack and mh_unpack are past the cell limit at full
+# size, so each runs with smaller queues or buffers, and their largest
+# sub-units also run alone. mh_lane_rx places the aligner of the mh_lane_align
+# run as a macro, so it starts once that run has passed.
+d2d_runs=(mh_unpack_b32 mh_pack_q16 mh_unpack_rxbuf_64 mh_retry mh_chan_msg mh_chan_str mh_regs
+  mh_xing mh_pack_txq mh_pack_arb mh_probe mh_rseq mh_lctl mh_rstc)
 lane_runs=(mh_lane_align mh_lane_rx mh_lane_vote mh_lane_tx mh_lane_deskew mh_lane_regs
   mh_lane_eval mh_lane_train)
+
+# Detailed routing of these runs can take 10 GB or more, so no two of them
+# run at the same time
+heavy_runs=" mh_unpack_b32 mh_lane_rx mh_pack_q16 mh_unpack_rxbuf_64 "
 runs=("$@")
 if [[ ${#runs[@]} -eq 0 ]]; then
   case $block in
-    all) runs=(mh_lane_align "${d2d_runs[0]}" "${lane_runs[@]:1}" "${d2d_runs[@]:1}") ;;
+    all) runs=("${d2d_runs[0]}" "${lane_runs[@]:0:2}" "${d2d_runs[@]:1}" "${lane_runs[@]:2}") ;;
     d2d) runs=("${d2d_runs[@]}") ;;
     lane) runs=("${lane_runs[@]}") ;;
     *) fail "BLOCK must be all, d2d or lane, not '$block'" ;;
@@ -157,17 +160,39 @@ lay_out() {
   echo "pnr: $run: $result after $minutes minutes"
 }
 
-# Start the runs in list order, holding mh_lane_rx until the aligner is done
+# Start each run in list order once a slot is free, passing over mh_lane_rx
+# while the aligner runs and a heavy run while another one runs
+running() {
+  [[ -n $1 && " $(jobs -rp | tr '\n' ' ') " == *" $1 "* ]]
+}
 declare -A pids=()
-for run in "${runs[@]}"; do
-  if [[ $run == mh_lane_rx && -n ${pids[mh_lane_align]:-} ]]; then
-    wait "${pids[mh_lane_align]}"
-  fi
+heavy_pid=
+pending=("${runs[@]}")
+while ((${#pending[@]} > 0)); do
   while (($(jobs -rp | wc -l) >= parallel)); do
     wait -n
   done
+  pick=-1
+  for index in "${!pending[@]}"; do
+    run=${pending[index]}
+    if [[ $run == mh_lane_rx ]] && running "${pids[mh_lane_align]:-}"; then
+      continue
+    fi
+    if [[ $heavy_runs == *" $run "* ]] && running "$heavy_pid"; then
+      continue
+    fi
+    pick=$index
+    break
+  done
+  if ((pick < 0)); then
+    wait -n
+    continue
+  fi
+  run=${pending[pick]}
   lay_out "$run" &
   pids[$run]=$!
+  [[ $heavy_runs == *" $run "* ]] && heavy_pid=$!
+  pending=("${pending[@]:0:pick}" "${pending[@]:pick+1}")
 done
 wait
 
