@@ -125,7 +125,7 @@ export CORE_UTILIZATION = 2
 endif
 
 # mh_lane_rx places 18 aligner macros of 28 um a side, whose pins need no more
-# than the platform's 2 um halo. With the 8 um halo and 40%, the core could
+# than a 2 um halo. With the 8 um halo and 40%, the core could
 # not hold them, and macro placement stopped with MPL-0003. The utilization
 # counts the macros, which with their halos cover about half of the core at
 # 50%. At 25% the die was twice as large, and its detailed routing took 13 GB.

@@ -25,9 +25,16 @@ d2d_runs=(mh_unpack_b32 mh_pack_q16 mh_unpack_rxbuf_64 mh_retry mh_chan_msg mh_c
 lane_runs=(mh_lane_align mh_lane_rx mh_lane_vote mh_lane_tx mh_lane_deskew mh_lane_regs
   mh_lane_eval mh_lane_train)
 
-# Detailed routing of these runs can take 10 GB or more, so no two of them
-# run at the same time
-heavy_runs=" mh_unpack_b32 mh_lane_rx mh_pack_q16 mh_unpack_rxbuf_64 "
+# Peak memory of each run in GiB, rounded up from the flow logs of its last
+# layout (mh_lane_tx and mh_lane_vote estimated from their cell counts), and
+# the memory that the runs at one time may take together. Detailed routing
+# sets the peak, and a run not listed counts as 4 GiB.
+declare -A run_memory=([mh_lane_rx]=15 [mh_unpack_b32]=11 [mh_pack_q16]=10
+  [mh_unpack_rxbuf_64]=10 [mh_retry]=8 [mh_pack_txq]=7 [mh_chan_msg]=5 [mh_chan_str]=5
+  [mh_lane_vote]=5 [mh_lane_tx]=5)
+memory_total=$(awk '/^MemTotal:/ {print int($2 / 1048576)}' /proc/meminfo)
+memory_budget=${MEMORY_GB:-$((memory_total - 3))}
+[[ $memory_budget =~ ^[0-9]+$ ]] || fail "MEMORY_GB must be a whole number of GiB, not '$memory_budget'"
 runs=("$@")
 if [[ ${#runs[@]} -eq 0 ]]; then
   case $block in
@@ -69,7 +76,7 @@ else
   changed=$(git -C "$root" status --porcelain -- rtl syn 2> /dev/null | wc -l)
   echo "pnr: snapshot of revision $revision, $changed rtl/ and syn/ files differ from it"
 fi
-echo "pnr: ${#runs[@]} runs, $parallel at a time on $run_cores cores each"
+echo "pnr: ${#runs[@]} runs, up to $parallel at a time on $run_cores cores each and within $memory_budget GiB"
 if [[ " ${runs[*]} " == *" mh_lane_rx "* && " ${runs[*]} " != *" mh_lane_align "* ]]; then
   echo "pnr: mh_lane_rx places the aligner views that an earlier mh_lane_align run left in $build"
 fi
@@ -160,25 +167,36 @@ lay_out() {
   echo "pnr: $run: $result after $minutes minutes"
 }
 
-# Start each run in list order once a slot is free, passing over mh_lane_rx
-# while the aligner runs and a heavy run while another one runs
+# Start the first run of the list whose slot and memory are free, passing over
+# mh_lane_rx until the aligner is done and over a run that would take the runs
+# past the memory budget, so a lighter run can overtake a heavier one. A run
+# that needs more than the budget starts only alone.
 running() {
   [[ -n $1 && " $(jobs -rp | tr '\n' ' ') " == *" $1 "* ]]
 }
+memory_of() {
+  echo "${run_memory[$1]:-4}"
+}
 declare -A pids=()
-heavy_pid=
 pending=("${runs[@]}")
 while ((${#pending[@]} > 0)); do
   while (($(jobs -rp | wc -l) >= parallel)); do
     wait -n
   done
+  in_use=0
+  for started in "${!pids[@]}"; do
+    if running "${pids[$started]}"; then
+      in_use=$((in_use + $(memory_of "$started")))
+    fi
+  done
   pick=-1
   for index in "${!pending[@]}"; do
     run=${pending[index]}
-    if [[ $run == mh_lane_rx ]] && running "${pids[mh_lane_align]:-}"; then
+    if [[ $run == mh_lane_rx ]] && { running "${pids[mh_lane_align]:-}" ||
+      [[ " ${pending[*]} " == *" mh_lane_align "* ]]; }; then
       continue
     fi
-    if [[ $heavy_runs == *" $run "* ]] && running "$heavy_pid"; then
+    if ((in_use > 0 && in_use + $(memory_of "$run") > memory_budget)); then
       continue
     fi
     pick=$index
@@ -191,7 +209,6 @@ while ((${#pending[@]} > 0)); do
   run=${pending[pick]}
   lay_out "$run" &
   pids[$run]=$!
-  [[ $heavy_runs == *" $run "* ]] && heavy_pid=$!
   pending=("${pending[@]:0:pick}" "${pending[@]:pick+1}")
 done
 wait
